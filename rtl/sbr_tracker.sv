@@ -145,7 +145,7 @@ module sbr_tracker
   logic [   SlotW-1:0] stage_addr;
   logic [  TICK_W-1:0] stage_now;
   logic [  TICK_W-1:0] stage_alloc_deadline;
-  logic [  TICK_W-1:0] stage_resend_interval;
+  logic [    TICK_W:0] stage_resend_base;
   logic [BITMAP_W-1:0] stage_mask;
   logic [BITMAP_W-1:0] stage_onehot;
 
@@ -161,13 +161,13 @@ module sbr_tracker
 
   always_ff @(posedge clk) begin
     if (a2t_valid) begin
-      stage_a2t             <= a2t;
-      stage_addr            <= addr_in;
-      stage_now             <= now_tick;
-      stage_alloc_deadline  <= now_tick + TICK_W'(a2t.cfg.acc_timeout);
-      stage_resend_interval <= TICK_W'(a2t.cfg.resend_interval);
-      stage_mask            <= mask_in;
-      stage_onehot          <= BITMAP_W'(1) << child_in;
+      stage_a2t            <= a2t;
+      stage_addr           <= addr_in;
+      stage_now            <= now_tick;
+      stage_alloc_deadline <= now_tick + TICK_W'(a2t.cfg.acc_timeout);
+      stage_resend_base    <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
+      stage_mask           <= mask_in;
+      stage_onehot         <= BITMAP_W'(1) << child_in;
     end
   end
 
@@ -223,6 +223,9 @@ module sbr_tracker
   logic          bit_set;
   logic          mismatch;
   logic          deadline_reached;
+  logic          tick_wrapped;
+  logic          base_negative;
+  logic          base_reached;
   logic          resend_allowed;
 
   drop_e         drop;
@@ -291,8 +294,17 @@ module sbr_tracker
     mismatch         = (hdr.opcode != entry.opcode) || (hdr.dtype != entry.dtype) ||
         (hdr.length != entry.length);
     deadline_reached = tick_reached(stage_now, entry.deadline);
-    resend_allowed = ((stage_now - entry.resend_tick) >= stage_resend_interval);
   end
+
+  // Re-send interval check
+  // The elapsed ticks are never formed, so only one carry chain follows the
+  // slot read. Cycle 1 takes now minus the interval, and two compares in
+  // parallel against the stored tick give the same result modulo the counter.
+  assign tick_wrapped = (stage_now < entry.resend_tick);
+  assign base_negative = stage_resend_base[TICK_W];
+  assign base_reached = (stage_resend_base[TICK_W-1:0] >= entry.resend_tick);
+  assign resend_allowed = tick_wrapped ? (!base_negative || base_reached) :
+      (!base_negative && base_reached);
 
   // Slot update
   always_comb begin

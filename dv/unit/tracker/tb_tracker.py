@@ -433,6 +433,37 @@ async def duplicates_and_mismatch(dut):
     await bench.settle()
 
 
+@cocotb.test()
+async def resend_interval_across_wrap(dut):
+    """The re-send interval holds across the wrap of the tick counter and at its largest."""
+    bench = Bench(dut, seed=24)
+    await bench.start()
+    bench.configure(18, children=1, window_log2=0, is_root=0, resend_interval=3,
+                    wait_timeout=0)
+    bench.configure(19, children=1, window_log2=0, is_root=0, resend_interval=0xFFFF,
+                    wait_timeout=0)
+
+    async def resent(group, now):
+        bench.now = now % TICKS
+        return (await bench.hdr(group, 0, 0, retransmit=1)).copy is not None
+
+    bench.now = TICKS - 2
+    await bench.hdr(18, 0, 0)
+    await send(bench, 18, 0)
+    assert [await resent(18, now) for now in (TICKS - 1, 0, 1, 3, 4)] == \
+        [False, False, True, False, True]
+
+    bench.now = 100
+    await bench.hdr(19, 0, 0)
+    await send(bench, 19, 0)
+    start = 100 + 0xFFFF
+    assert [await resent(19, now) for now in (start - 1, start, start + 0xFFFE, start + 0xFFFF)] \
+        == [False, True, False, True]
+    # long after the last re-send, short of a full turn of the counter
+    assert await resent(19, start + 0xFFFF + TICKS - 1)
+    await bench.settle()
+
+
 # ============================================================================
 # Random traffic
 # ============================================================================
