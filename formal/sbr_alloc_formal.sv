@@ -65,6 +65,10 @@ module sbr_alloc_formal
   logic         [GROUP_W-1:0] grp_wr_group;
   group_state_e               grp_wr_state;
   logic                       grp_wr_ptr;
+  logic                       newest_wr_valid;
+  logic         [GROUP_W-1:0] newest_wr_group;
+  logic                       newest_wr_set;
+  logic         [  SEQ_W-1:0] newest_wr_seq;
   logic                       init_done;
   logic         [  GEN_W-1:0] slot_gen         [CFG.SLOTS];
   logic                       release_valid;
@@ -83,25 +87,30 @@ module sbr_alloc_formal
   logic         [QUOTA_W-1:0] status_rd_quota;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Group state flops only, as both configuration copies come with each op
+  // Group state flops only, as both configuration copies and the newest
+  // chunk come with each op
   sbr_group_table #(
       .CFG(CFG)
   ) u_group_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .op_valid    (1'b0),
-      .op          ('0),
-      .g2a_valid   (unused_g2a_valid),
-      .g2a         (unused_g2a),
-      .grp_rd_group(grp_rd_group),
-      .grp_rd_state(grp_rd_state),
-      .grp_rd_ptr  (grp_rd_ptr),
-      .grp_wr_valid(grp_wr_valid),
-      .grp_wr_group(grp_wr_group),
-      .grp_wr_state(grp_wr_state),
-      .grp_wr_ptr  (grp_wr_ptr),
-      .status_group('0),
-      .status_state(status_state)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_valid       (1'b0),
+      .op             ('0),
+      .g2a_valid      (unused_g2a_valid),
+      .g2a            (unused_g2a),
+      .grp_rd_group   (grp_rd_group),
+      .grp_rd_state   (grp_rd_state),
+      .grp_rd_ptr     (grp_rd_ptr),
+      .grp_wr_valid   (grp_wr_valid),
+      .grp_wr_group   (grp_wr_group),
+      .grp_wr_state   (grp_wr_state),
+      .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
+      .status_group   ('0),
+      .status_state   (status_state)
   );
 
   sbr_slot_alloc #(
@@ -119,6 +128,10 @@ module sbr_alloc_formal
       .grp_wr_group   (grp_wr_group),
       .grp_wr_state   (grp_wr_state),
       .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
       .a2t_valid      (a2t_valid),
       .a2t            (a2t),
       .slot_gen       (slot_gen),

@@ -131,11 +131,13 @@ module sbr_formal_tb
         group_cfg[group] = random_cfg();
       end
     end
-    cand.cfg0     = group_cfg[group];
-    cand.cfg1     = group_cfg[group];
-    cand.op.group = GROUP_W'(group);
+    cand.cfg0         = group_cfg[group];
+    cand.cfg1         = group_cfg[group];
+    cand.op.group     = GROUP_W'(group);
+    cand.newest_valid = 1'($urandom_range(0, 1));
+    cand.newest_seq   = SEQ_W'($urandom_range(0, 511));
 
-    pick          = $urandom_range(0, 99);
+    pick              = $urandom_range(0, 99);
     if (pick < 65) begin
       cand.op.kind      = OK_HDR;
       cand.op.hdr.group = GROUP_W'(group);

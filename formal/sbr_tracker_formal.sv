@@ -258,7 +258,7 @@ module sbr_tracker_formal
               !candidate.alloc_new &&
               ((candidate.late_mark == MARK_NONE) ||
                ((candidate.drop == DROP_STALE_CHUNK) && (candidate.late_mark inside
-                   {MARK_TIMEOUT, MARK_POISON, MARK_FRAMING, MARK_EXPIRED})));
+                   {MARK_TIMEOUT, MARK_POISON, MARK_FRAMING, MARK_EXPIRED, MARK_STALE})));
         end else if (candidate.alloc_new) begin
           candidate_legal = candidate.slot_valid && !candidate_model.owned &&
               (candidate.gen == candidate_model.gen + 1'b1) && !candidate.op.hdr.result &&

@@ -22,6 +22,10 @@ module sbr_group_table
     input  logic         [GROUP_W-1:0] grp_wr_group,
     input  group_state_e               grp_wr_state,
     input  logic                       grp_wr_ptr,
+    input  logic                       newest_wr_valid,
+    input  logic         [GROUP_W-1:0] newest_wr_group,
+    input  logic                       newest_wr_set,
+    input  logic         [  SEQ_W-1:0] newest_wr_seq,
     // Builds with fewer groups read only the low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [GROUP_W-1:0] status_group,
@@ -64,20 +68,53 @@ module sbr_group_table
   assign status_state = state_q[status_group[GroupBits-1:0]];
 
   // ==========================================================================
+  // Newest allocated chunk
+  // ==========================================================================
+
+  // Stage A writes it when it decides, after this stage has read it for the
+  // next op, so stage A forwards its own last write.
+  logic [CFG.GROUPS-1:0] newest_live_q;
+  logic [     SEQ_W-1:0] newest_seq_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_live_q <= '0;
+    end else if (newest_wr_valid) begin
+      newest_live_q[newest_wr_group[GroupBits-1:0]] <= newest_wr_set;
+    end
+  end
+
+  sbr_ram_1r1w #(
+      .WIDTH(SEQ_W),
+      .DEPTH(CFG.GROUPS)
+  ) u_newest_ram (
+      .clk    (clk),
+      .rd_en  (op_valid),
+      .rd_addr(op.group[GroupBits-1:0]),
+      .rd_data(newest_seq_read),
+      .wr_en  (newest_wr_valid && newest_wr_set),
+      .wr_addr(newest_wr_group[GroupBits-1:0]),
+      .wr_data(newest_wr_seq)
+  );
+
+  // ==========================================================================
   // Read cycle
   // ==========================================================================
 
   logic busy_q;
   op_t  op_q;
+  logic newest_live_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
-      op_q   <= '0;
+      busy_q           <= 1'b0;
+      op_q             <= '0;
+      newest_live_read <= 1'b0;
     end else begin
       busy_q <= op_valid;
       if (op_valid) begin
-        op_q <= op;
+        op_q             <= op;
+        newest_live_read <= newest_live_q[op.group[GroupBits-1:0]];
       end
     end
   end
@@ -146,9 +183,11 @@ module sbr_group_table
     end else begin
       g2a_valid <= busy_q;
       if (busy_q) begin
-        g2a.op   <= op_q;
+        g2a.op <= op_q;
         g2a.cfg0 <= write_row ? row_next.cfg0 : row_read.cfg0;
         g2a.cfg1 <= write_row ? row_next.cfg1 : row_read.cfg1;
+        g2a.newest_valid <= newest_live_read;
+        g2a.newest_seq <= newest_seq_read;
       end
     end
   end
@@ -169,6 +208,10 @@ module sbr_group_table
   a_wr_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       grp_wr_valid |-> 32'(grp_wr_group) < CFG.GROUPS);
+
+  a_newest_wr_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_wr_valid |-> 32'(newest_wr_group) < CFG.GROUPS);
 
   a_rd_group :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(grp_rd_group) < CFG.GROUPS);

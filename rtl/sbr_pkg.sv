@@ -417,9 +417,11 @@ package sbr_pkg;
 
   // Stage G to stage A
   typedef struct packed {
-    op_t        op;
-    group_cfg_t cfg0;
-    group_cfg_t cfg1;
+    op_t              op;
+    group_cfg_t       cfg0;
+    group_cfg_t       cfg1;
+    logic             newest_valid;
+    logic [SEQ_W-1:0] newest_seq;
   } g2a_t;
 
   // Stage A to stage T

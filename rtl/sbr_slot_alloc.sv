@@ -22,6 +22,10 @@ module sbr_slot_alloc
     output logic         [GROUP_W-1:0] grp_wr_group,
     output group_state_e               grp_wr_state,
     output logic                       grp_wr_ptr,
+    output logic                       newest_wr_valid,
+    output logic         [GROUP_W-1:0] newest_wr_group,
+    output logic                       newest_wr_set,
+    output logic         [  SEQ_W-1:0] newest_wr_seq,
     output logic                       a2t_valid,
     output a2t_t                       a2t,
     output logic         [  GEN_W-1:0] slot_gen       [CFG.SLOTS],
@@ -148,6 +152,39 @@ module sbr_slot_alloc
 
   assign ref_gen_match = (slot_gen[op.target.slot[SlotBits-1:0]] == op.target.gen);
 
+  // Newest chunk of the group, taking the write of the op just ahead
+  // The group table read it two cycles ago, before that op decided.
+  logic               fwd_valid;
+  logic [GROUP_W-1:0] fwd_group;
+  logic               fwd_set;
+  logic [  SEQ_W-1:0] fwd_seq;
+  logic               newest_valid;
+  logic [  SEQ_W-1:0] newest_seq;
+  logic [  SEQ_W-1:0] age;
+  logic [  SEQ_W-2:0] age_limit_mask;
+  logic               age_stale;
+  logic               age_newer;
+
+  always_comb begin
+    newest_valid = g2a.newest_valid;
+    newest_seq   = g2a.newest_seq;
+    if (fwd_valid && (fwd_group == op.group)) begin
+      newest_valid = fwd_set;
+      newest_seq   = fwd_seq;
+    end
+  end
+
+  // Stale at 2W or more behind the newest chunk, in serial-number order
+  always_comb begin
+    for (int i = 0; i < SEQ_W - 1; i++) begin
+      age_limit_mask[i] = (i > 32'(window_log2));
+    end
+  end
+
+  assign age = newest_seq - op.hdr.seq;
+  assign age_stale = newest_valid && !age[SEQ_W-1] && |(age[SEQ_W-2:0] & age_limit_mask);
+  assign age_newer = !newest_valid || (age[SEQ_W-1] && |age[SEQ_W-2:0]);
+
   // Registered for the decide cycle
   logic                        decide;
   sbr_pkg::op_t                op_q;
@@ -159,6 +196,8 @@ module sbr_slot_alloc
   logic         [MapAddrW-1:0] map_addr_q;
   drop_e                       hdr_drop_q;
   logic                        ref_gen_match_q;
+  logic                        age_stale_q;
+  logic                        age_newer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,6 +211,8 @@ module sbr_slot_alloc
       map_addr_q      <= '0;
       hdr_drop_q      <= DROP_NONE;
       ref_gen_match_q <= 1'b0;
+      age_stale_q     <= 1'b0;
+      age_newer_q     <= 1'b0;
     end else begin
       decide <= g2a_valid;
       if (g2a_valid) begin
@@ -184,6 +225,8 @@ module sbr_slot_alloc
         map_addr_q      <= map_addr;
         hdr_drop_q      <= hdr_drop;
         ref_gen_match_q <= ref_gen_match;
+        age_stale_q     <= age_stale;
+        age_newer_q     <= age_newer;
       end
     end
   end
@@ -234,7 +277,14 @@ module sbr_slot_alloc
     use_owned = 1'b0;
     drop      = hdr_drop_q;
     late_mark = MARK_NONE;
-    if (hdr_drop_q == DROP_NONE) begin
+    if ((hdr_drop_q == DROP_NONE) && age_stale_q) begin
+      if (op_q.hdr.result) begin
+        drop = DROP_RESULT_UNEXPECTED;
+      end else begin
+        drop      = DROP_STALE_CHUNK;
+        late_mark = MARK_STALE;
+      end
+    end else if (hdr_drop_q == DROP_NONE) begin
       unique case (own.state)
         CP_OWNED: begin
           if (lap_step == '0) begin
@@ -381,6 +431,27 @@ module sbr_slot_alloc
   assign cmd_ok = is_cmd && (cmd_status == ST_OK);
   assign usage_clear = cmd_ok && (op_q.cmd.cmd == CO_CREATE);
   assign quota_write = cmd_ok && (op_q.cmd.cmd inside {CO_CREATE, CO_QUOTA});
+
+  // Newest chunk write-back, cleared by a create or a flip
+  assign newest_wr_valid = (alloc && age_newer_q) ||
+      (cmd_ok && (op_q.cmd.cmd inside {CO_CREATE, CO_FLIP}));
+  assign newest_wr_group = op_q.group;
+  assign newest_wr_set = alloc;
+  assign newest_wr_seq = op_q.hdr.seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      fwd_group <= '0;
+      fwd_set   <= 1'b0;
+      fwd_seq   <= '0;
+    end else if (newest_wr_valid) begin
+      fwd_valid <= 1'b1;
+      fwd_group <= newest_wr_group;
+      fwd_set   <= newest_wr_set;
+      fwd_seq   <= newest_wr_seq;
+    end
+  end
 
   // Group state write
   always_comb begin
@@ -689,6 +760,13 @@ module sbr_slot_alloc
   assert property (@(posedge clk) disable iff (!rst_n)
       g2a_valid && (op.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK}) |->
       32'(op.group) < CFG.GROUPS);
+
+  a_no_stale_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !age_stale_q);
+
+  a_newest_from_contribution :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (newest_wr_valid && newest_wr_set) |-> is_hdr && !op_q.hdr.result);
 
   a_a2t_known :
   assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |-> !$isunknown(

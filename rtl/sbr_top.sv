@@ -118,6 +118,10 @@ module sbr_top
   logic         [    GROUP_W-1:0] grp_wr_group;
   group_state_e                   grp_wr_state;
   logic                           grp_wr_ptr;
+  logic                           newest_wr_valid;
+  logic         [    GROUP_W-1:0] newest_wr_group;
+  logic                           newest_wr_set;
+  logic         [      SEQ_W-1:0] newest_wr_seq;
 
   // Spawned and background ops
   logic                           trk_spawn_valid;
@@ -334,21 +338,25 @@ module sbr_top
       .op_t (op_t),
       .g2a_t(g2a_t)
   ) u_group_table (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .op_valid    (op_valid),
-      .op          (op),
-      .g2a_valid   (g2a_valid),
-      .g2a         (g2a),
-      .grp_rd_group(grp_rd_group),
-      .grp_rd_state(grp_rd_state),
-      .grp_rd_ptr  (grp_rd_ptr),
-      .grp_wr_valid(grp_wr_valid),
-      .grp_wr_group(grp_wr_group),
-      .grp_wr_state(grp_wr_state),
-      .grp_wr_ptr  (grp_wr_ptr),
-      .status_group(grp_status_group),
-      .status_state(grp_status_state)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .op_valid       (op_valid),
+      .op             (op),
+      .g2a_valid      (g2a_valid),
+      .g2a            (g2a),
+      .grp_rd_group   (grp_rd_group),
+      .grp_rd_state   (grp_rd_state),
+      .grp_rd_ptr     (grp_rd_ptr),
+      .grp_wr_valid   (grp_wr_valid),
+      .grp_wr_group   (grp_wr_group),
+      .grp_wr_state   (grp_wr_state),
+      .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
+      .status_group   (grp_status_group),
+      .status_state   (grp_status_state)
   );
 
   sbr_slot_alloc #(
@@ -369,6 +377,10 @@ module sbr_top
       .grp_wr_group   (grp_wr_group),
       .grp_wr_state   (grp_wr_state),
       .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
       .a2t_valid      (a2t_valid),
       .a2t            (a2t),
       .slot_gen       (slot_gen),

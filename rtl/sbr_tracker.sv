@@ -146,6 +146,7 @@ module sbr_tracker
   logic [  TICK_W-1:0] stage_now;
   logic [  TICK_W-1:0] stage_alloc_deadline;
   logic [    TICK_W:0] stage_resend_base;
+  logic [   SEQ_W-1:0] stage_ack_seq;
   logic [BITMAP_W-1:0] stage_mask;
   logic [BITMAP_W-1:0] stage_onehot;
 
@@ -166,6 +167,7 @@ module sbr_tracker
       stage_now            <= now_tick;
       stage_alloc_deadline <= now_tick + TICK_W'(a2t.cfg.acc_timeout);
       stage_resend_base    <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
+      stage_ack_seq        <= a2t.op.hdr.seq - (SEQ_W'(1) << a2t.cfg.window_log2);
       stage_mask           <= mask_in;
       stage_onehot         <= BITMAP_W'(1) << child_in;
     end
@@ -220,6 +222,7 @@ module sbr_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   op_kind_e      kind;
   logic          gen_match;
+  logic          seq_match;
   logic          bit_set;
   logic          mismatch;
   logic          deadline_reached;
@@ -227,6 +230,7 @@ module sbr_tracker
   logic          base_negative;
   logic          base_reached;
   logic          resend_allowed;
+  logic          stale_notify;
 
   drop_e         drop;
   logic          accept;
@@ -290,6 +294,7 @@ module sbr_tracker
     end else begin
       gen_match = (entry.gen == stage_a2t.op.target.gen);
     end
+    seq_match = (entry.seq == hdr.seq);
     bit_set = |(entry.bitmap & stage_onehot);
     mismatch         = (hdr.opcode != entry.opcode) || (hdr.dtype != entry.dtype) ||
         (hdr.length != entry.length);
@@ -321,6 +326,7 @@ module sbr_tracker
     dl_change       = 1'b0;
     next_copy_valid = 1'b0;
     next_copy       = '0;
+    stale_notify    = 1'b0;
 
     unique case (kind)
 
@@ -349,6 +355,10 @@ module sbr_tracker
             dl_change                 = 1'b1;
           end else if (!gen_match) begin
             drop = hdr.result ? DROP_RESULT_UNEXPECTED : DROP_STALE_CHUNK;
+          end else if (!seq_match && (entry.state != SS_FREE)) begin
+            // Same lap number, but another chunk
+            drop         = hdr.result ? DROP_RESULT_UNEXPECTED : DROP_STALE_CHUNK;
+            stale_notify = !hdr.result;
           end else if (mismatch) begin
             drop = DROP_MISMATCH;
           end else if (!is_owned(entry.state)) begin
@@ -419,7 +429,8 @@ module sbr_tracker
 
       // Receipt of the chunk by one child
       OK_ACK: begin
-        if (gen_match && ((entry.state == SS_COMPLETING) || (entry.state == SS_HOLD))) begin
+        if (gen_match && seq_match &&
+            ((entry.state == SS_COMPLETING) || (entry.state == SS_HOLD))) begin
           next_entry.bitmap = entry.bitmap & ~stage_onehot;
           if ((entry.state == SS_HOLD) && (next_entry.bitmap == '0)) begin
             release_now = 1'b1;
@@ -543,6 +554,7 @@ module sbr_tracker
       next_spawn.kind          = OK_ACK;
       next_spawn.group         = stage_a2t.op.group;
       next_spawn.hdr           = hdr;
+      next_spawn.hdr.seq       = stage_ack_seq;
       next_spawn.target.slot   = stage_a2t.ack_slot;
       next_spawn.target.gen    = stage_a2t.ack_gen;
       next_spawn.target.child  = hdr.child[CHILD_W-1:0];
@@ -581,7 +593,7 @@ module sbr_tracker
       next_notify.dest   = entry.mcast_group;
       next_notify.child  = '0;
       next_notify.status = release_reason;
-    end else if ((kind == OK_HDR) && (stage_a2t.late_mark != MARK_NONE)) begin
+    end else if ((kind == OK_HDR) && ((stage_a2t.late_mark != MARK_NONE) || stale_notify)) begin
       next_notify_valid  = stage_valid;
       next_notify.kind   = PK_NOTIFY;
       next_notify.group  = stage_a2t.op.group;
@@ -592,7 +604,7 @@ module sbr_tracker
       next_notify.mcast  = 1'b0;
       next_notify.dest   = DEST_W'(hdr.src_port);
       next_notify.child  = hdr.child;
-      next_notify.status = notify_e'(8'(stage_a2t.late_mark));
+      next_notify.status = stale_notify ? NT_STALE : notify_e'(8'(stage_a2t.late_mark));
     end
 
     // Counter events; a retransmission needs a second one
@@ -757,6 +769,15 @@ module sbr_tracker
   a_one_spawn_per_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid |-> !((kind == OK_HDR) && stage_a2t.ack_valid && release_now));
+
+  a_stale_chunk_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_valid && stale_notify) |-> (stage_touch && (stage_a2t.late_mark == MARK_NONE)));
+
+  a_ack_same_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_touch && (kind == OK_ACK) && (next_entry.bitmap != entry.bitmap)) |->
+      (entry.seq == stage_a2t.op.hdr.seq));
 
   a_one_queue_request_per_op :
   assert property (@(posedge clk) disable iff (!rst_n)

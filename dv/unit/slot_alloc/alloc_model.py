@@ -63,6 +63,7 @@ class Group:
     cfg: list = field(default_factory=lambda: [GroupCfg(), GroupCfg()])
     used: int = 0
     quota: int = 0
+    newest: int | None = None
 
 
 @dataclass
@@ -79,6 +80,7 @@ class Expect:
     ack_slot: int = 0
     ack_gen: int = 0
     late_mark: int = MARK_NONE
+    aged: bool = False
     release: int | None = None
     idle: int | None = None
     rsp: dict | None = None
@@ -176,6 +178,19 @@ class AllocModel:
             out.ack_slot = prev.slot
             out.ack_gen = self.gen[prev.slot]
 
+        # Far behind the newest allocated chunk, whatever the copy holds
+        width = 1 << cfg.window_log2
+        if entry.newest is not None:
+            age = (entry.newest - seq) % SEQ_MOD
+            if 2 * width <= age < SEQ_MOD // 2:
+                out.aged = True
+                if op["result"]:
+                    out.drop = DROP["RESULT_UNEXPECTED"]
+                else:
+                    out.drop = DROP["STALE_CHUNK"]
+                    out.late_mark = MARK_STALE
+                return out
+
         step = (lap - own.lap) % LAP_MOD
         want = False
         if op["result"]:
@@ -211,6 +226,8 @@ class AllocModel:
                 self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
                 own.state, own.slot, own.lap, own.mark = OWNED, slot, lap, MARK_NONE
                 entry.used += 1
+                if entry.newest is None or 1 <= (seq - entry.newest) % SEQ_MOD < SEQ_MOD // 2:
+                    entry.newest = seq
                 self.owner[slot] = (group, seq)
                 out.slot_valid = out.alloc_new = True
                 out.slot = slot
@@ -285,6 +302,7 @@ class AllocModel:
                 entry.state = GS_ACTIVE
                 entry.used = 0
                 entry.quota = op["quota"]
+                entry.newest = None
         elif cmd == CO_MODIFY:
             if entry.state != GS_ACTIVE:
                 status = ST_BAD_STATE
@@ -312,6 +330,7 @@ class AllocModel:
             assert entry.used == 0
             entry.ptr = 1 - entry.ptr
             entry.state = GS_ACTIVE
+            entry.newest = None
         elif cmd == CO_FREE:
             assert entry.used == 0
             entry.state = GS_FREE

@@ -63,6 +63,8 @@ G2A = [
     ("op", OP),
     ("cfg0", GROUP_CFG),
     ("cfg1", GROUP_CFG),
+    ("newest_valid", 1),
+    ("newest_seq", 32),
 ]
 
 A2T = [

@@ -23,6 +23,8 @@ from alloc_model import (  # noqa: E402
     ST_BAD_ARG, ST_BAD_STATE, ST_OK, WALK_ABORT, WALK_CLEAR, AllocModel, GroupCfg)
 
 QUARANTINE_CYCLES = 16
+# Group table read and write cycles, then stage A read and decide cycles
+LATENCY = 4
 GEN_W = 8
 SEED = 0x51A7
 
@@ -149,7 +151,7 @@ class Bench:
         self.dut.g2a_bits.value = word
         self.dut.g2a_valid.value = 1
         expect = self.model.apply(self.cycle, op)
-        self.pending[self.cycle + 2] = (op, expect, active)
+        self.pending[self.cycle + LATENCY] = (op, expect, active)
         self.last_issue = self.cycle
         await self.tick()
         return expect
@@ -216,6 +218,8 @@ class Bench:
             self.seen["ack"] += exp.ack_valid
             self.seen["ack_dropped"] += exp.ack_valid and exp.drop != 0
             self.seen["late"] += exp.late_mark != MARK_NONE
+            self.seen["aged"] += exp.aged
+            self.seen["aged_result"] += exp.aged and op["result"]
         elif kind == OK_RELEASE:
             self.seen["release" if exp.release is not None else "release_ignored"] += 1
             self.seen["idle"] += exp.idle is not None
@@ -340,6 +344,85 @@ async def released_copy_takes_next_lap(dut):
     assert exp.drop == DROP["NO_SLOT"]
     exp = await bench.issue(hdr_op(3, base - 4 * width, cfg.epoch))
     assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def age_window_stale_chunks(dut):
+    """Headers 2W or more behind the newest allocated chunk are stale, whatever their lap."""
+    bench = await start(dut)
+    cfg = await bench.create(2, epoch=5, window_log2=0, quota=4, is_root=0)
+    newest = 0x200
+    for seq in (newest - 1, newest):
+        assert (await bench.issue(hdr_op(2, seq, cfg.epoch))).alloc_new
+    for seq in (newest - 1, newest):
+        await bench.release_chunk(2, seq)
+    # 16 and 23 laps late would open the released copies
+    for late in (32, 46):
+        exp = await bench.issue(hdr_op(2, newest - late, cfg.epoch, child=1))
+        assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+        assert not exp.slot_valid
+        exp = await bench.issue(hdr_op(2, newest - late, cfg.epoch, result=1))
+        assert exp.drop == DROP["RESULT_UNEXPECTED"] and exp.late_mark == MARK_NONE
+    # 2W - 1 behind goes to the copy, 2W behind is stale
+    exp = await bench.issue(hdr_op(2, newest - 1, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_NONE
+    exp = await bench.issue(hdr_op(2, newest - 2, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+    # Exactly half the sequence space away is not older, so the copy decides
+    exp = await bench.issue(hdr_op(2, newest + (1 << 31), cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_NONE
+    exp = await bench.issue(hdr_op(2, newest + (1 << 31) + 2, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+    assert (await bench.issue(hdr_op(2, newest + 2, cfg.epoch))).alloc_new
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def age_window_newest_and_wrap(dut):
+    """The newest chunk only moves forward, across the wrap, and back-to-back ops see it."""
+    bench = await start(dut)
+    wlog = 2
+    width = 1 << wlog
+    cfg = await bench.create(3, epoch=6, window_log2=wlog, quota=8)
+    top = 0x3
+    # A chunk allocated out of order leaves the newest chunk alone
+    assert (await bench.issue(hdr_op(3, top, cfg.epoch))).alloc_new
+    assert (await bench.issue(hdr_op(3, top - 1, cfg.epoch))).alloc_new
+    exp = await bench.issue(hdr_op(3, top - 2 * width, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+    # Across the wrap of the sequence
+    exp = await bench.issue(hdr_op(3, (top - 2 * width - 5) % SEQ_MOD, cfg.epoch))
+    assert exp.late_mark == MARK_STALE
+    # The op right behind an allocation sees the new value, at each spacing
+    for gap in (2, 3, 4):
+        top += width
+        assert (await bench.issue(hdr_op(3, top, cfg.epoch))).alloc_new
+        exp = await bench.issue(hdr_op(3, top - 2 * width, cfg.epoch), gap=gap)
+        assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE, gap
+        await bench.release_chunk(3, top - width)
+    # A create clears it
+    await bench.release_chunk(3, 2)
+    await bench.release_chunk(3, top)
+    exp = await bench.issue(cmd_op(3, CO_ABORT, tag=1))
+    await bench.walk_rows(3, WALK_CLEAR)
+    await bench.issue(cmd_op(3, CO_FREE, tag=1))
+    cfg = await bench.create(3, epoch=7, window_log2=wlog, quota=8)
+    assert (await bench.issue(hdr_op(3, 0x1000, cfg.epoch))).alloc_new
+    exp = await bench.issue(hdr_op(3, 0x10, cfg.epoch), gap=2)
+    assert exp.late_mark == MARK_STALE
+    # So does a flip, even right behind the op that set it
+    new_cfg = GroupCfg(epoch=8, children=4, window_log2=wlog, is_root=1)
+    await bench.issue(cmd_op(3, CO_MODIFY, new_cfg, tag=2))
+    await bench.release_chunk(3, 0x1000)
+    await bench.walk_rows(3, WALK_CLEAR)
+    await bench.issue(cmd_op(3, CO_FLIP, tag=2))
+    exp = await bench.issue(hdr_op(3, 0x10, new_cfg.epoch), gap=2)
+    assert exp.alloc_new
+    exp = await bench.issue(hdr_op(3, 0x10 + width, new_cfg.epoch), gap=2)
+    assert exp.alloc_new
     await bench.settle()
     bench.check_counts()
 
@@ -795,7 +878,8 @@ async def random_traffic(dut):
     for name in ("GROUP_FREE", "GROUP_ABORTING", "STALE_EPOCH", "BAD_CHILD", "NO_SLOT",
                  "DRAINING", "STALE_CHUNK", "RESULT_UNEXPECTED", "NONE"):
         assert bench.seen[("drop", DROP[name])] > 0, f"no header dropped as {name}"
-    for name in ("alloc", "existing", "ack", "ack_dropped", "late", "release",
+    for name in ("alloc", "existing", "ack", "ack_dropped", "late", "aged", "aged_result",
+                 "release",
                  "release_ignored", "idle", "walk_owned"):
         assert bench.seen[name] > 0, f"no {name} outcome"
     for cmd in (CO_CREATE, CO_MODIFY, CO_RETIRE, CO_ABORT, CO_QUOTA, CO_FLIP, CO_FREE):

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_slot_alloc.sv : stage A testbench top with group state
+// tb_slot_alloc.sv : stage A testbench top with the group table
 // ============================================================================
 
 module tb_slot_alloc
@@ -36,61 +36,94 @@ module tb_slot_alloc
   logic         [GROUP_W-1:0] grp_wr_group;
   group_state_e               grp_wr_state;
   logic                       grp_wr_ptr;
-  logic         [  GEN_W-1:0] slot_gen         [CFG.SLOTS];
-  g2a_t                       unused_g2a;
-  logic                       unused_g2a_valid;
+  logic         [  GEN_W-1:0] slot_gen        [CFG.SLOTS];
+  logic                       newest_wr_valid;
+  logic         [GROUP_W-1:0] newest_wr_group;
+  logic                       newest_wr_set;
+  logic         [  SEQ_W-1:0] newest_wr_seq;
+  g2a_t                       stimulus;
+  g2a_t                       table_g2a;
+  logic                       table_g2a_valid;
+  g2a_t                       stage_g2a;
+  group_cfg_t                 cfg0_delay      [        2];
+  group_cfg_t                 cfg1_delay      [        2];
   a2t_t                       a2t;
   cmd_rsp_t                   cmd_rsp;
   group_state_e               status_state_e;
 
   assign status_state = status_state_e;
 
-  // Group state flops only; the stimulus supplies both configuration copies
+  // Ops pass through the group table, which adds the newest chunk of the
+  // group. Both configuration copies come from the stimulus, delayed to meet
+  // the op at stage A.
+  assign stimulus = g2a_bits;
+
   sbr_group_table #(
       .CFG(CFG)
   ) u_group_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .op_valid    (1'b0),
-      .op          ('0),
-      .g2a_valid   (unused_g2a_valid),
-      .g2a         (unused_g2a),
-      .grp_rd_group(grp_rd_group),
-      .grp_rd_state(grp_rd_state),
-      .grp_rd_ptr  (grp_rd_ptr),
-      .grp_wr_valid(grp_wr_valid),
-      .grp_wr_group(grp_wr_group),
-      .grp_wr_state(grp_wr_state),
-      .grp_wr_ptr  (grp_wr_ptr),
-      .status_group(status_group),
-      .status_state(status_state_e)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_valid       (g2a_valid),
+      .op             (stimulus.op),
+      .g2a_valid      (table_g2a_valid),
+      .g2a            (table_g2a),
+      .grp_rd_group   (grp_rd_group),
+      .grp_rd_state   (grp_rd_state),
+      .grp_rd_ptr     (grp_rd_ptr),
+      .grp_wr_valid   (grp_wr_valid),
+      .grp_wr_group   (grp_wr_group),
+      .grp_wr_state   (grp_wr_state),
+      .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
+      .status_group   (status_group),
+      .status_state   (status_state_e)
   );
+
+  always_ff @(posedge clk) begin
+    cfg0_delay[0] <= stimulus.cfg0;
+    cfg1_delay[0] <= stimulus.cfg1;
+    cfg0_delay[1] <= cfg0_delay[0];
+    cfg1_delay[1] <= cfg1_delay[0];
+  end
+
+  always_comb begin
+    stage_g2a      = table_g2a;
+    stage_g2a.cfg0 = cfg0_delay[1];
+    stage_g2a.cfg1 = cfg1_delay[1];
+  end
 
   sbr_slot_alloc #(
       .CFG(CFG)
   ) u_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .g2a_valid    (g2a_valid),
-      .g2a          (g2a_bits),
-      .grp_rd_group (grp_rd_group),
-      .grp_rd_state (grp_rd_state),
-      .grp_rd_ptr   (grp_rd_ptr),
-      .grp_wr_valid (grp_wr_valid),
-      .grp_wr_group (grp_wr_group),
-      .grp_wr_state (grp_wr_state),
-      .grp_wr_ptr   (grp_wr_ptr),
-      .a2t_valid    (a2t_valid),
-      .a2t          (a2t),
-      .slot_gen     (slot_gen),
-      .release_valid(release_valid),
-      .release_slot (release_slot),
-      .cmd_rsp_valid(cmd_rsp_valid),
-      .cmd_rsp      (cmd_rsp),
-      .idle_valid   (idle_valid),
-      .idle_group   (idle_group),
-      .free_slots   (free_slots),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .g2a_valid      (table_g2a_valid),
+      .g2a            (stage_g2a),
+      .grp_rd_group   (grp_rd_group),
+      .grp_rd_state   (grp_rd_state),
+      .grp_rd_ptr     (grp_rd_ptr),
+      .grp_wr_valid   (grp_wr_valid),
+      .grp_wr_group   (grp_wr_group),
+      .grp_wr_state   (grp_wr_state),
+      .grp_wr_ptr     (grp_wr_ptr),
+      .newest_wr_valid(newest_wr_valid),
+      .newest_wr_group(newest_wr_group),
+      .newest_wr_set  (newest_wr_set),
+      .newest_wr_seq  (newest_wr_seq),
+      .a2t_valid      (a2t_valid),
+      .a2t            (a2t),
+      .slot_gen       (slot_gen),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .cmd_rsp_valid  (cmd_rsp_valid),
+      .cmd_rsp        (cmd_rsp),
+      .idle_valid     (idle_valid),
+      .idle_group     (idle_group),
+      .free_slots     (free_slots),
       .status_rd_valid(1'b1),
       .status_rd_group(status_group),
       .status_rd_used (status_used),

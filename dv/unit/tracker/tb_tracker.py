@@ -4,7 +4,7 @@
 
 import cocotb
 
-from tracker_bench import SLOTS, Bench
+from tracker_bench import SEQ_MASK, SLOTS, Bench
 from tracker_model import TICKS, C
 
 
@@ -433,6 +433,66 @@ async def duplicates_and_mismatch(dut):
     await bench.settle()
 
 
+# ============================================================================
+# Chunk identity
+# ============================================================================
+
+@cocotb.test()
+async def lap_alias_is_stale(dut):
+    """A header 16 laps away shares the copy and lap but not the chunk sequence."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    bench.configure(15, children=2, window_log2=0)
+    bench.configure(16, children=1, window_log2=0, is_root=0)
+
+    await bench.hdr(15, 5, 0)
+    for seq in (5 - 32, 5 + 32, 5 - 64):
+        late = await bench.hdr(15, seq, 1, alias=5)
+        assert reason(late) == C["DROP_STALE_CHUNK"] and late.dec["accept"] == 0
+        notice = late.notify
+        assert notice["status"] == C["NT_STALE"] and notice["mcast"] == 0
+        assert notice["dest"] == 0x41 and notice["seq"] == seq & SEQ_MASK
+    # the real contribution of that child is still taken
+    real = await bench.hdr(15, 5, 1)
+    assert real.dec["accept"] == 1 and real.dec["complete"] == 1
+
+    # a parent's result for another chunk
+    await bench.hdr(16, 9, 0)
+    await send(bench, 16, 9)
+    wrong = await bench.hdr(16, 9 + 32, 0, result=1, alias=9)
+    assert reason(wrong) == C["DROP_RESULT_UNEXPECTED"] and wrong.notify is None
+    result = await bench.hdr(16, 9, 0, result=1)
+    assert result.dec["accept"] == 1 and result.dec["overwrite"] == 1
+    await bench.settle()
+
+
+@cocotb.test()
+async def receipt_of_another_chunk(dut):
+    """A receipt clears a bit only in the chunk S - W that it names."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    bench.configure(17, children=2, window_log2=1)
+    stage_a = bench.stage_a
+
+    await complete_chunk(bench, 17, 0, 2)
+    await send(bench, 17, 0)
+    slot = slot_of(bench, 17, 0)
+    for wrong in (-64, 2, 1 << 31):
+        ack = stage_a.ref("OK_ACK", slot)
+        ack["op"]["hdr"]["seq"] = wrong & SEQ_MASK
+        assert (await bench.op(ack)).spawn is None
+    copy = await bench.hdr(17, 0, 0, retransmit=1)
+    assert copy.copy is not None, "a receipt for another chunk cleared the bit"
+
+    receipts = [await bench.hdr(17, 2, child) for child in range(2)]
+    assert receipts[0].spawn["hdr"]["seq"] == 0
+    await bench.feed(receipts[0])
+    release = await bench.feed(receipts[1])
+    assert release.spawn["kind"] == C["OK_RELEASE"]
+    await bench.feed(release)
+    await bench.settle()
+
+
 @cocotb.test()
 async def resend_interval_across_wrap(dut):
     """The re-send interval holds across the wrap of the tick counter and at its largest."""
@@ -507,7 +567,14 @@ async def random_traffic(dut):
         window = 1 << cfg["window_log2"]
         owned = [(key, slot) for key, slot in stage_a.owner.items() if key[0] == group]
         pick = rng.random()
-        if pick < 0.55:
+        if pick < 0.03 and owned:
+            # a lap alias of an owned chunk
+            key, _ = rng.choice(owned)
+            seq = key[1] + rng.choice((-1, 1)) * 32 * window
+            hdr = bench_header(bench, group, seq, rng.randrange(cfg["children"]),
+                               result=int(not cfg["is_root"] and rng.random() < 0.3))
+            await issue(stage_a.header(group, hdr, alias=key[1]))
+        elif pick < 0.55:
             seq = base[group] + rng.randrange(2 * window)
             if rng.random() < 0.1:
                 base[group] += window
@@ -548,6 +615,7 @@ async def random_traffic(dut):
     wanted = ["accept", "complete", "DROP_DUPLICATE", "DROP_RETRANSMIT", "DROP_STALE_CHUNK",
               "DROP_MISMATCH", "DROP_RESULT_UNEXPECTED", "DROP_NO_SLOT", "PK_COPY",
               "PK_UP_RESEND", "PK_UP_PARTIAL", "PK_DOWN_RESULT", "late notification",
+              "STALE notification",
               "MARK_NONE", "MARK_TIMEOUT", "MARK_EXPIRED", "MARK_POISON", "MARK_FRAMING"]
     missing = [name for name in wanted if bench.tally[name] == 0]
     dut._log.info("random traffic: %d outputs checked, %s", bench.checked, dict(bench.tally))

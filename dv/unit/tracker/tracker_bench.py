@@ -84,10 +84,11 @@ class StageA:
                   cmd=cmd if cmd is not None else junk(self.rng, "cmd_req_t"))
         return op
 
-    def header(self, group, hdr, force=None):
+    def header(self, group, hdr, force=None, alias=None):
+        """Stage A's answer; alias names an owned chunk whose copy and lap the header shares."""
         cfg = self.cfgs[group]
         a2t = self._a2t(self._op("OK_HDR", group, hdr=hdr), cfg=cfg)
-        key = (group, hdr["seq"])
+        key = (group, hdr["seq"] if alias is None else alias & SEQ_MASK)
         if force is not None:
             a2t["drop"] = C[force]
         elif hdr["result"]:
@@ -122,7 +123,8 @@ class StageA:
         """The op that a spawned ACK or RELEASE becomes when it reaches stage T."""
         target = dict(junk(self.rng, "slot_ref_t"), **spawn["target"])
         if spawn["kind"] == C["OK_ACK"]:
-            return self._a2t(self._op("OK_ACK", spawn["group"], target=target),
+            hdr = dict(junk(self.rng, "hdr_req_t"), **spawn["hdr"])
+            return self._a2t(self._op("OK_ACK", spawn["group"], hdr=hdr, target=target),
                              cfg=self.cfgs.get(spawn["group"]))
         slot = target["slot"]
         a2t = self._a2t(self._op("OK_RELEASE", spawn["group"], target=target),
@@ -219,10 +221,10 @@ class Bench:
         await issued.done.wait()
         return issued.expect
 
-    async def hdr(self, group, seq, child, force=None, **fields):
+    async def hdr(self, group, seq, child, force=None, alias=None, **fields):
         cfg = self.stage_a.cfgs[group]
         return await self.op(self.stage_a.header(group, header(group, seq, child, cfg, **fields),
-                                                 force=force))
+                                                 force=force, alias=alias))
 
     async def feed(self, expect):
         """Send a spawned op back through the pipeline, as the issue stage would."""
@@ -284,6 +286,8 @@ class Bench:
             self.tally[self._name("PK_", expect.copy["meta"]["kind"])] += 1
         if expect.notify is not None and expect.notify["mcast"] == 0:
             self.tally["late notification"] += 1
+            if expect.notify["status"] == C["NT_STALE"]:
+                self.tally["STALE notification"] += 1
         if expect.spawn is not None and expect.spawn["kind"] == C["OK_RELEASE"]:
             self.tally[self._name("MARK_", expect.spawn["target"]["mark"])] += 1
 

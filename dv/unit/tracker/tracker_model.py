@@ -8,6 +8,7 @@ from pkg_layout import enum_codes, load
 
 C = enum_codes()
 TICKS = 1 << load()[0]["TICK_W"]
+SEQ_MOD = 1 << load()[0]["SEQ_W"]
 
 
 def tick_reached(now, deadline):
@@ -150,6 +151,7 @@ class TrackerModel:
         child = h["child"]
         reason = a2t["drop"]
         accepted = overwrite = complete = False
+        stale = False
         chunk = None
         slot = a2t["slot"]
 
@@ -172,6 +174,10 @@ class TrackerModel:
                 chunk.opcode, chunk.dtype, chunk.length)
             if chunk is None:
                 reason = C["DROP_RESULT_UNEXPECTED"] if h["result"] else C["DROP_STALE_CHUNK"]
+            elif chunk.seq != h["seq"]:
+                # another chunk whose lap number aliases this one
+                reason = C["DROP_RESULT_UNEXPECTED"] if h["result"] else C["DROP_STALE_CHUNK"]
+                stale = not h["result"]
             elif not same_chunk:
                 reason = C["DROP_MISMATCH"]
             elif chunk.state not in OWNED:
@@ -221,13 +227,15 @@ class TrackerModel:
             dec["meta"] = self._result_meta(chunk)
         out.dec = dec
 
-        if a2t["late_mark"] != C["MARK_NONE"]:
+        if a2t["late_mark"] != C["MARK_NONE"] or stale:
             out.notify = dict(kind=C["PK_NOTIFY"], group=h["group"], epoch=h["epoch"],
                               seq=h["seq"], opcode=h["opcode"], dtype=h["dtype"], length=0,
                               mcast=0, dest=h["src_port"], child=child,
-                              status=a2t["late_mark"])
+                              status=C["NT_STALE"] if stale else a2t["late_mark"])
         if a2t["ack_valid"]:
+            previous = (h["seq"] - (1 << cfg["window_log2"])) % SEQ_MOD
             out.spawn = dict(kind=C["OK_ACK"], group=a2t["op"]["group"],
+                             hdr=dict(seq=previous),
                              target=dict(slot=a2t["ack_slot"], gen=a2t["ack_gen"],
                                          child=child))
 
@@ -241,6 +249,8 @@ class TrackerModel:
         target = a2t["op"]["target"]
         chunk = self._owned_chunk(target["slot"], target["gen"])
         if chunk is None or chunk.state not in ("COMPLETING", "HOLD"):
+            return
+        if chunk.seq != a2t["op"]["hdr"]["seq"]:
             return
         chunk.unproven.discard(target["child"])
         if chunk.state == "HOLD" and not chunk.unproven:
