@@ -67,6 +67,8 @@ module sbr_alloc_formal
   logic                       grp_wr_ptr;
   logic                       newest_wr_valid;
   logic         [GROUP_W-1:0] newest_wr_group;
+  logic                       newest_wr_all;
+  logic         [  POS_W-1:0] newest_wr_pos;
   logic                       newest_wr_set;
   logic         [  SEQ_W-1:0] newest_wr_seq;
   logic                       init_done;
@@ -107,6 +109,8 @@ module sbr_alloc_formal
       .grp_wr_ptr     (grp_wr_ptr),
       .newest_wr_valid(newest_wr_valid),
       .newest_wr_group(newest_wr_group),
+      .newest_wr_all  (newest_wr_all),
+      .newest_wr_pos  (newest_wr_pos),
       .newest_wr_set  (newest_wr_set),
       .newest_wr_seq  (newest_wr_seq),
       .status_group   ('0),
@@ -130,6 +134,8 @@ module sbr_alloc_formal
       .grp_wr_ptr     (grp_wr_ptr),
       .newest_wr_valid(newest_wr_valid),
       .newest_wr_group(newest_wr_group),
+      .newest_wr_all  (newest_wr_all),
+      .newest_wr_pos  (newest_wr_pos),
       .newest_wr_set  (newest_wr_set),
       .newest_wr_seq  (newest_wr_seq),
       .a2t_valid      (a2t_valid),

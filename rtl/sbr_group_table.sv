@@ -24,6 +24,8 @@ module sbr_group_table
     input  logic                       grp_wr_ptr,
     input  logic                       newest_wr_valid,
     input  logic         [GROUP_W-1:0] newest_wr_group,
+    input  logic                       newest_wr_all,
+    input  logic         [  POS_W-1:0] newest_wr_pos,
     input  logic                       newest_wr_set,
     input  logic         [  SEQ_W-1:0] newest_wr_seq,
     // Builds with fewer groups read only the low bits
@@ -37,6 +39,7 @@ module sbr_group_table
   // Sizes
   // --------------------------------------------------------------------------
   localparam int GroupBits = $clog2(CFG.GROUPS);
+  localparam int PosBits = $clog2(CFG.MAX_WINDOW);
   localparam int CfgW = $bits(group_cfg_t);
 
   typedef struct packed {
@@ -68,34 +71,34 @@ module sbr_group_table
   assign status_state = state_q[status_group[GroupBits-1:0]];
 
   // ==========================================================================
-  // Newest allocated chunk
+  // Newest allocated chunk of each window position
   // ==========================================================================
 
-  // Stage A writes it when it decides, after this stage has read it for the
-  // next op, so stage A forwards its own last write.
-  logic [CFG.GROUPS-1:0] newest_live_q;
-  logic [     SEQ_W-1:0] newest_seq_read;
+  // One bank per position, so that all positions of the group are read with
+  // the configuration and the position is chosen once the window is known.
+  // Stage A writes a bank when it decides, after this stage has read it for
+  // the next op, so stage A forwards its own last write.
+  typedef struct packed {
+    logic             live;
+    logic [SEQ_W-1:0] seq;
+  } newest_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_live_q <= '0;
-    end else if (newest_wr_valid) begin
-      newest_live_q[newest_wr_group[GroupBits-1:0]] <= newest_wr_set;
-    end
+  newest_t [CFG.MAX_WINDOW-1:0] newest_read;
+
+  for (genvar p = 0; p < CFG.MAX_WINDOW; p++) begin : g_newest
+    sbr_ram_1r1w #(
+        .WIDTH($bits(newest_t)),
+        .DEPTH(CFG.GROUPS)
+    ) u_newest_ram (
+        .clk    (clk),
+        .rd_en  (op_valid),
+        .rd_addr(op.group[GroupBits-1:0]),
+        .rd_data(newest_read[p]),
+        .wr_en  (newest_wr_valid && (newest_wr_all || (32'(newest_wr_pos) == p))),
+        .wr_addr(newest_wr_group[GroupBits-1:0]),
+        .wr_data({newest_wr_set, newest_wr_seq})
+    );
   end
-
-  sbr_ram_1r1w #(
-      .WIDTH(SEQ_W),
-      .DEPTH(CFG.GROUPS)
-  ) u_newest_ram (
-      .clk    (clk),
-      .rd_en  (op_valid),
-      .rd_addr(op.group[GroupBits-1:0]),
-      .rd_data(newest_seq_read),
-      .wr_en  (newest_wr_valid && newest_wr_set),
-      .wr_addr(newest_wr_group[GroupBits-1:0]),
-      .wr_data(newest_wr_seq)
-  );
 
   // ==========================================================================
   // Read cycle
@@ -103,18 +106,15 @@ module sbr_group_table
 
   logic busy_q;
   op_t  op_q;
-  logic newest_live_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q           <= 1'b0;
-      op_q             <= '0;
-      newest_live_read <= 1'b0;
+      busy_q <= 1'b0;
+      op_q   <= '0;
     end else begin
       busy_q <= op_valid;
       if (op_valid) begin
-        op_q             <= op;
-        newest_live_read <= newest_live_q[op.group[GroupBits-1:0]];
+        op_q <= op;
       end
     end
   end
@@ -156,6 +156,21 @@ module sbr_group_table
     end
   end
 
+  // Newest chunk at the header's window position
+  logic    [ WLOG_W-1:0] own_window_log2;
+  logic    [PosBits-1:0] own_pos;
+  newest_t               newest_pick;
+
+  assign own_window_log2 = own_ptr ? row_read.cfg1.window_log2 : row_read.cfg0.window_log2;
+
+  always_comb begin
+    for (int i = 0; i < PosBits; i++) begin
+      own_pos[i] = op_q.hdr.seq[i] && (i < 32'(own_window_log2));
+    end
+  end
+
+  assign newest_pick = newest_read[own_pos];
+
   // Config RAM
   logic                 ram_en;
   logic [GroupBits-1:0] ram_addr;
@@ -186,8 +201,8 @@ module sbr_group_table
         g2a.op <= op_q;
         g2a.cfg0 <= write_row ? row_next.cfg0 : row_read.cfg0;
         g2a.cfg1 <= write_row ? row_next.cfg1 : row_read.cfg1;
-        g2a.newest_valid <= newest_live_read;
-        g2a.newest_seq <= newest_seq_read;
+        g2a.newest_valid <= newest_pick.live;
+        g2a.newest_seq <= newest_pick.seq;
       end
     end
   end

@@ -24,6 +24,8 @@ module sbr_slot_alloc
     output logic                       grp_wr_ptr,
     output logic                       newest_wr_valid,
     output logic         [GROUP_W-1:0] newest_wr_group,
+    output logic                       newest_wr_all,
+    output logic         [  POS_W-1:0] newest_wr_pos,
     output logic                       newest_wr_set,
     output logic         [  SEQ_W-1:0] newest_wr_seq,
     output logic                       a2t_valid,
@@ -152,10 +154,12 @@ module sbr_slot_alloc
 
   assign ref_gen_match = (slot_gen[op.target.slot[SlotBits-1:0]] == op.target.gen);
 
-  // Newest chunk of the group, taking the write of the op just ahead
+  // Newest chunk at the window position, taking the write of the op just ahead
   // The group table read it two cycles ago, before that op decided.
   logic               fwd_valid;
   logic [GROUP_W-1:0] fwd_group;
+  logic               fwd_all;
+  logic [  POS_W-1:0] fwd_pos;
   logic               fwd_set;
   logic [  SEQ_W-1:0] fwd_seq;
   logic               newest_valid;
@@ -168,13 +172,14 @@ module sbr_slot_alloc
   always_comb begin
     newest_valid = g2a.newest_valid;
     newest_seq   = g2a.newest_seq;
-    if (fwd_valid && (fwd_group == op.group)) begin
+    if (fwd_valid && (fwd_group == op.group) && (fwd_all || (fwd_pos == POS_W'(map_pos)))) begin
       newest_valid = fwd_set;
       newest_seq   = fwd_seq;
     end
   end
 
-  // Stale at 2W or more behind the newest chunk, in serial-number order
+  // Stale at 2W or more behind the newest chunk of its position, in
+  // serial-number order
   always_comb begin
     for (int i = 0; i < SEQ_W - 1; i++) begin
       age_limit_mask[i] = (i > 32'(window_log2));
@@ -432,22 +437,40 @@ module sbr_slot_alloc
   assign usage_clear = cmd_ok && (op_q.cmd.cmd == CO_CREATE);
   assign quota_write = cmd_ok && (op_q.cmd.cmd inside {CO_CREATE, CO_QUOTA});
 
-  // Newest chunk write-back, cleared by a create or a flip
-  assign newest_wr_valid = (alloc && age_newer_q) ||
-      (cmd_ok && (op_q.cmd.cmd inside {CO_CREATE, CO_FLIP}));
-  assign newest_wr_group = op_q.group;
-  assign newest_wr_set = alloc;
-  assign newest_wr_seq = op_q.hdr.seq;
+  // Newest chunk write-back, cleared for every position by the sweep, a
+  // create or a flip
+  logic newest_clear;
+
+  assign newest_clear = cmd_ok && (op_q.cmd.cmd inside {CO_CREATE, CO_FLIP});
+
+  always_comb begin
+    newest_wr_valid = (alloc && age_newer_q) || newest_clear;
+    newest_wr_group = op_q.group;
+    newest_wr_all   = newest_clear;
+    newest_wr_pos   = POS_W'(map_addr_q[PosBits-1:0]);
+    newest_wr_set   = alloc;
+    newest_wr_seq   = op_q.hdr.seq;
+    if (sweeping) begin
+      newest_wr_valid = (32'(sweep_index) < CFG.GROUPS);
+      newest_wr_group = GROUP_W'(sweep_index);
+      newest_wr_all   = 1'b1;
+      newest_wr_set   = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid <= 1'b0;
       fwd_group <= '0;
+      fwd_all   <= 1'b0;
+      fwd_pos   <= '0;
       fwd_set   <= 1'b0;
       fwd_seq   <= '0;
-    end else if (newest_wr_valid) begin
+    end else if (newest_wr_valid && !sweeping) begin
       fwd_valid <= 1'b1;
       fwd_group <= newest_wr_group;
+      fwd_all   <= newest_wr_all;
+      fwd_pos   <= newest_wr_pos;
       fwd_set   <= newest_wr_set;
       fwd_seq   <= newest_wr_seq;
     end
@@ -767,6 +790,10 @@ module sbr_slot_alloc
   a_newest_from_contribution :
   assert property (@(posedge clk) disable iff (!rst_n)
       (newest_wr_valid && newest_wr_set) |-> is_hdr && !op_q.hdr.result);
+
+  a_newest_clear_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (newest_wr_valid && !newest_wr_set) |-> newest_wr_all);
 
   a_a2t_known :
   assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |-> !$isunknown(

@@ -63,7 +63,7 @@ class Group:
     cfg: list = field(default_factory=lambda: [GroupCfg(), GroupCfg()])
     used: int = 0
     quota: int = 0
-    newest: int | None = None
+    newest: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -178,10 +178,12 @@ class AllocModel:
             out.ack_slot = prev.slot
             out.ack_gen = self.gen[prev.slot]
 
-        # Far behind the newest allocated chunk, whatever the copy holds
+        # Far behind the newest allocated chunk of its position, whatever the
+        # copy holds
         width = 1 << cfg.window_log2
-        if entry.newest is not None:
-            age = (entry.newest - seq) % SEQ_MOD
+        newest = entry.newest.get(pos)
+        if newest is not None:
+            age = (newest - seq) % SEQ_MOD
             if 2 * width <= age < SEQ_MOD // 2:
                 out.aged = True
                 if op["result"]:
@@ -226,8 +228,8 @@ class AllocModel:
                 self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
                 own.state, own.slot, own.lap, own.mark = OWNED, slot, lap, MARK_NONE
                 entry.used += 1
-                if entry.newest is None or 1 <= (seq - entry.newest) % SEQ_MOD < SEQ_MOD // 2:
-                    entry.newest = seq
+                if newest is None or 1 <= (seq - newest) % SEQ_MOD < SEQ_MOD // 2:
+                    entry.newest[pos] = seq
                 self.owner[slot] = (group, seq)
                 out.slot_valid = out.alloc_new = True
                 out.slot = slot
@@ -302,7 +304,7 @@ class AllocModel:
                 entry.state = GS_ACTIVE
                 entry.used = 0
                 entry.quota = op["quota"]
-                entry.newest = None
+                entry.newest = {}
         elif cmd == CO_MODIFY:
             if entry.state != GS_ACTIVE:
                 status = ST_BAD_STATE
@@ -330,7 +332,7 @@ class AllocModel:
             assert entry.used == 0
             entry.ptr = 1 - entry.ptr
             entry.state = GS_ACTIVE
-            entry.newest = None
+            entry.newest = {}
         elif cmd == CO_FREE:
             assert entry.used == 0
             entry.state = GS_FREE

@@ -382,20 +382,23 @@ async def age_window_stale_chunks(dut):
 
 @cocotb.test()
 async def age_window_newest_and_wrap(dut):
-    """The newest chunk only moves forward, across the wrap, and back-to-back ops see it."""
+    """The newest chunk of a position only moves forward, across the wrap, and the op
+    right behind the allocation sees it."""
     bench = await start(dut)
     wlog = 2
     width = 1 << wlog
     cfg = await bench.create(3, epoch=6, window_log2=wlog, quota=8)
     top = 0x3
     # A chunk allocated out of order leaves the newest chunk alone
+    assert (await bench.issue(hdr_op(3, top + width, cfg.epoch))).alloc_new
     assert (await bench.issue(hdr_op(3, top, cfg.epoch))).alloc_new
-    assert (await bench.issue(hdr_op(3, top - 1, cfg.epoch))).alloc_new
-    exp = await bench.issue(hdr_op(3, top - 2 * width, cfg.epoch))
+    exp = await bench.issue(hdr_op(3, top - width, cfg.epoch))
     assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
     # Across the wrap of the sequence
-    exp = await bench.issue(hdr_op(3, (top - 2 * width - 5) % SEQ_MOD, cfg.epoch))
+    exp = await bench.issue(hdr_op(3, (top - 3 * width) % SEQ_MOD, cfg.epoch))
     assert exp.late_mark == MARK_STALE
+    await bench.release_chunk(3, top)
+    top += width
     # The op right behind an allocation sees the new value, at each spacing
     for gap in (2, 3, 4):
         top += width
@@ -404,7 +407,6 @@ async def age_window_newest_and_wrap(dut):
         assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE, gap
         await bench.release_chunk(3, top - width)
     # A create clears it
-    await bench.release_chunk(3, 2)
     await bench.release_chunk(3, top)
     exp = await bench.issue(cmd_op(3, CO_ABORT, tag=1))
     await bench.walk_rows(3, WALK_CLEAR)
@@ -423,6 +425,27 @@ async def age_window_newest_and_wrap(dut):
     assert exp.alloc_new
     exp = await bench.issue(hdr_op(3, 0x10 + width, new_cfg.epoch), gap=2)
     assert exp.alloc_new
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def age_window_per_position(dut):
+    """One position of the window may run far ahead while another still waits for a child."""
+    bench = await start(dut)
+    cfg = await bench.create(4, epoch=3, window_log2=1, quota=4)
+    # chunk 0 waits for a lost contribution while position 1 runs on
+    assert (await bench.issue(hdr_op(4, 0, cfg.epoch))).alloc_new
+    assert (await bench.issue(hdr_op(4, 1, cfg.epoch))).alloc_new
+    for seq in range(3, 41, 2):
+        assert (await bench.issue(hdr_op(4, seq, cfg.epoch))).alloc_new, seq
+        await bench.release_chunk(4, seq - 2)
+    exp = await bench.issue(hdr_op(4, 0, cfg.epoch, child=2))
+    assert exp.slot_valid and exp.drop == 0
+    assert (await bench.issue(hdr_op(4, 2, cfg.epoch))).alloc_new
+    # while position 1 is stale 2W behind its own newest chunk
+    exp = await bench.issue(hdr_op(4, 35, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
     await bench.settle()
     bench.check_counts()
 

@@ -39,6 +39,8 @@ module tb_slot_alloc
   logic         [  GEN_W-1:0] slot_gen        [CFG.SLOTS];
   logic                       newest_wr_valid;
   logic         [GROUP_W-1:0] newest_wr_group;
+  logic                       newest_wr_all;
+  logic         [  POS_W-1:0] newest_wr_pos;
   logic                       newest_wr_set;
   logic         [  SEQ_W-1:0] newest_wr_seq;
   g2a_t                       stimulus;
@@ -76,6 +78,8 @@ module tb_slot_alloc
       .grp_wr_ptr     (grp_wr_ptr),
       .newest_wr_valid(newest_wr_valid),
       .newest_wr_group(newest_wr_group),
+      .newest_wr_all  (newest_wr_all),
+      .newest_wr_pos  (newest_wr_pos),
       .newest_wr_set  (newest_wr_set),
       .newest_wr_seq  (newest_wr_seq),
       .status_group   (status_group),
@@ -112,6 +116,8 @@ module tb_slot_alloc
       .grp_wr_ptr     (grp_wr_ptr),
       .newest_wr_valid(newest_wr_valid),
       .newest_wr_group(newest_wr_group),
+      .newest_wr_all  (newest_wr_all),
+      .newest_wr_pos  (newest_wr_pos),
       .newest_wr_set  (newest_wr_set),
       .newest_wr_seq  (newest_wr_seq),
       .a2t_valid      (a2t_valid),
