@@ -69,10 +69,9 @@ formal:
 # ----------------------------------------------------------------------------
 
 mutants:
-	bash dv/mutants/run.sh $$(awk -F'\t' 'NR > 1 && $$6 ~ /^dv\/unit\// {print $$1}' dv/mutants/table.tsv)
-
-mutants-all:
 	bash dv/mutants/run.sh
+
+mutants-all: mutants
 
 # ----------------------------------------------------------------------------
 # Model: Murphi protocol models under rumur (outside CI)

@@ -2,42 +2,61 @@
 # ============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
-# Usage: run.sh [ID...]   (all rows when no ID is given)
+# Usage: run.sh [ID...]   (every row when no ID is given)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+root=$(pwd)
 
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
-work=build/mutants
-mkdir -p "$work"
+work=$root/build/mutants
 results=$work/results.tsv
-printf 'id\tresult\n' > "$results"
-survivors=0
+row_limit=${SBR_MUTANT_TIMEOUT:-2400}
+mkdir -p "$work"
 
-while IFS=$'\t' read -r id file line old new test; do
-  [ "$id" = "id" ] && continue
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
+# ----------------------------------------------------------------------------
+# Rows in parallel, sized by cores and by free memory
+# ----------------------------------------------------------------------------
 
-  copy=$work/$id
+# A small-build compile of the top level peaks below 0.5 GB at these
+# optimization levels; 1.5 GB per row leaves room for the simulator.
+cores=$(nproc)
+memory_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
+by_memory=$((memory_kb / 1572864))
+jobs=${SBR_MUTANT_JOBS:-$((cores < by_memory ? cores : by_memory))}
+[ "$jobs" -lt 1 ] && jobs=1
+
+waived=$(awk -F'\t' 'NR > 1 && NF {print $1}' "$waivers")
+if [ "$(printf '%s\n' $waived | grep -c .)" -gt 2 ]; then
+  echo "mutants: more than two waivers"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# One row
+# ----------------------------------------------------------------------------
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  local log=$copy.log
+  local start result status
+  start=$(date +%s)
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
-  # The drawn line may have moved; it is found again by its exact text, the
-  # copy nearest to the drawn line number when the text occurs more than once
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$current" != "$old" ]; then
-    moved=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1 |
+  cp -r rtl dv "$copy"/
+
+  # A drawn line that moved is found by its exact text, nearest the number
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    line=$(grep -nxF -- "$old" "$copy/$file" 2> /dev/null | cut -d: -f1 |
       awk -v want="$line" '{d = $1 - want; if (d < 0) d = -d; if (best == "" || d < bd) {best = $1; bd = d}}
                            END {print best}')
-    if [ -z "$moved" ]; then
-      echo "$id: line $file:$line is gone"
-      printf '%s\tgone\n' "$id" >> "$results"
-      survivors=$((survivors + 1))
-      continue
-    fi
-    line=$moved
   fi
-  python3 - "$copy/$file" "$line" "$new" <<'PY'
+  if [ -z "$line" ]; then
+    finish_row "$id" "$file" gone "$start"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$new" << 'PY'
 import sys
 path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 text = open(path).read().split("\n")
@@ -45,24 +64,116 @@ text[line - 1] = new
 open(path, "w").write("\n".join(text))
 PY
 
-  # A failing test kills the mutant; a build error does not
-  only=$(printf '%s' "$test" | sed -n 's/.*test_top\[\(.*\)\]/\1/p')
-  (cd "$copy" && SBR_ONLY="$only" timeout 1800 python3 -m pytest -x -q -p no:cacheprovider "$test") \
-    > "$copy/test.log" 2>&1
-  status=$?
-  if grep -q "BUILD FAILED\|Error-\|%Error" "$copy/test.log" && ! grep -q "FAILED\|AssertionError\|failed" "$copy/test.log"; then
-    result=build-error
-  elif [ $status -ne 0 ]; then
-    result=killed
-  elif grep -qP "^$id\t" "$waivers" 2>/dev/null; then
-    result=waived
-  else
-    result=survived
-    survivors=$((survivors + 1))
+  # A mutant that Verilator rejects is a build error, never a kill
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal rtl/sbr_lint.vlt \
+    +define+SBR_STREAM_BITS=512 +define+SBR_SLOTS=64 +define+SBR_GROUPS=16 \
+    +define+SBR_MAX_CHILDREN=4 -f rtl/sbr.f --top-module sbr_top) > "$log" 2>&1; then
+    finish_row "$id" "$file:$line" build-error "$start"
+    return
   fi
-  echo "$id $file:$line $result"
-  printf '%s\t%s\n' "$id" "$result" >> "$results"
-done < "$table"
 
-echo "mutants: $survivors not killed"
-[ "$survivors" -eq 0 ]
+  case $test in
+    dv/mutants/equiv.sh*)
+      # The proof reads the row itself and works on the unchanged tree
+      timeout "$row_limit" bash $test >> "$log" 2>&1
+      status=$?
+      case $status in
+        0) result=equivalent ;;
+        124) result=timeout ;;
+        *) result=unresolved ;;
+      esac
+      ;;
+    *.sby)
+      local sby_dir sby_file
+      sby_dir=$(dirname "$copy/$test")
+      sby_file=$(basename "$test")
+      (cd "$sby_dir" && timeout "$row_limit" sby -f "$sby_file" -d "$copy/sby" bmc) >> "$log" 2>&1
+      status=$?
+      case $status:$(cat "$copy/sby/status" 2> /dev/null | cut -d' ' -f1) in
+        *:FAIL) result=killed ;;
+        0:PASS) result=survived ;;
+        124:*) result=timeout ;;
+        *) result=not-run ;;
+      esac
+      ;;
+    dv/tests_top/*)
+      local module=${test#dv/tests_top/}
+      local filter=
+      case $module in *::*) filter=${module#*::} ;; esac
+      module=${module%%::*}
+      module=${module%.py}
+      timeout "$row_limit" python3 dv/mutants/top_row.py "$copy" "$module" $filter >> "$log" 2>&1
+      status=$?
+      case $status in
+        0) result=survived ;;
+        1) result=killed ;;
+        124) result=timeout ;;
+        *) result=not-run ;;
+      esac
+      ;;
+    dv/unit/*)
+      local target=${test%%::*}
+      local select=()
+      case $test in *::*) select=(-k "${test#*::}") ;; esac
+      (cd "$copy" && timeout "$row_limit" python3 -m pytest -x -q -p no:cacheprovider "$target" "${select[@]}") >> "$log" 2>&1
+      status=$?
+      case $status in
+        0) result=survived ;;
+        1) result=killed ;;
+        124) result=timeout ;;
+        *) result=not-run ;;
+      esac
+      ;;
+    *)
+      echo "unknown test $test" >> "$log"
+      result=not-run
+      ;;
+  esac
+  if [ "$result" = survived ] && printf '%s\n' $waived | grep -qx "$id"; then
+    result=waived
+  elif [ "$result" = killed ] && printf '%s\n' $waived | grep -qx "$id"; then
+    result=killed-but-waived
+  fi
+  finish_row "$id" "$file:$line" "$result" "$start"
+}
+
+finish_row() {
+  local seconds=$(($(date +%s) - $4))
+  printf '%s\t%s\t%s\t%s\n' "$1" "$2" "$3" "$seconds" >> "$results"
+  printf 'mutants: %s %s %s %d s\n' "$1" "$2" "$3" "$seconds"
+}
+
+# ----------------------------------------------------------------------------
+# Every selected row
+# ----------------------------------------------------------------------------
+
+printf 'id\tline\tresult\tseconds\n' > "$results"
+echo "mutants: $jobs rows at once on $cores cores"
+begin=$(date +%s)
+selected=0
+# Top-level rows take longest, so they start first
+ordered=$(awk -F'\t' 'NR > 1 && NF && $6 ~ /^dv\/tests_top\//' "$table"
+  awk -F'\t' 'NR > 1 && NF && $6 !~ /^dv\/tests_top\//' "$table")
+while IFS=$'\t' read -r id file line old new test; do
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
+  selected=$((selected + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+done <<< "$ordered"
+wait
+
+if [ "$selected" -eq 0 ] || { [ $# -gt 0 ] && [ "$selected" -ne $# ]; }; then
+  echo "mutants: $selected rows matched"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+echo "mutants: $selected rows in $(($(date +%s) - begin)) s"
+awk -F'\t' 'NR > 1 {count[$3]++} END {for (r in count) printf "mutants: %-18s %d\n", r, count[r]}' "$results" | sort
+open=$(awk -F'\t' 'NR > 1 && $3 != "killed" && $3 != "equivalent" && $3 != "waived"' "$results" | wc -l)
+[ "$open" -eq 0 ]
