@@ -3,6 +3,7 @@ rtl/sbr_reset_sync.sv
 rtl/sbr_ram_1p.sv
 rtl/sbr_ram_1r1w.sv
 rtl/sbr_fifo.sv
+rtl/sbr_fifo_1r1w.sv
 rtl/sbr_rr_arbiter.sv
 rtl/sbr_fp32_add.sv
 rtl/sbr_widen.sv

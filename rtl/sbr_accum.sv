@@ -127,7 +127,7 @@ module sbr_accum
   decision_t                 dec_head;
   logic      [DecCountW-1:0] dec_count;
 
-  sbr_fifo #(
+  sbr_fifo_1r1w #(
       .WIDTH(DecW),
       .DEPTH(PACKET_CREDITS)
   ) u_dec_fifo (
