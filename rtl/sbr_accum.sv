@@ -51,284 +51,71 @@ module sbr_accum
     output cnt_evt_t  evt
 );
 
-  // ==========================================================================
-  // Sizes
-  // ==========================================================================
-
-  localparam int Lanes = lanes(CFG);
-  localparam int SlotBits = $clog2(CFG.SLOTS);
-  localparam int DecW = $bits(decision_t);
-  localparam int DecCountW = $clog2(PACKET_CREDITS + 1);
-  localparam int Contexts = 4;
-  localparam int TagW = $clog2(Contexts);
-  localparam int LaneCountW = $clog2(Lanes + 1);
-  localparam int QueueDepth = 8;
-  localparam int QueueCountW = $clog2(QueueDepth + 1);
-  localparam int LaneStages = 3;
-
-  // A row taken now pushes its poison op and ECC record three cycles later,
-  // behind up to three rows already on their way.
-  localparam int RowsToQueues = 4;
-
-  typedef struct packed {
-    logic              valid;
-    logic [TagW-1:0]   tag;
-    logic [SLOT_W-1:0] slot;
-    logic [ROW_W-1:0]  row;
-    logic              first;
-    logic              last;
-    logic              pad;
-    logic              frame_err;
-    logic              forward;
-  } row_ctl_t;
-
-  // What the rows of an issued packet need after their read
-  typedef struct packed {
-    logic              overwrite;
-    logic              complete;
-    logic [SLOT_W-1:0] slot;
-    logic [GEN_W-1:0]  gen;
-    red_op_e           opcode;
-    dtype_e            dtype;
-    pkt_meta_t         meta;
-  } context_t;
-
-  typedef struct packed {
-    logic [GROUP_W-1:0]    group;
-    logic [SLOT_W-1:0]     slot;
-    logic [SEQ_W-1:0]      seq;
-    logic [LaneCountW-1:0] corrected;
-    logic [LaneCountW-1:0] uncorrectable;
-    logic                  framing;
-  } ecc_rec_t;
-
-  // Balanced adder tree over the lane flags
-  function automatic logic [LaneCountW-1:0] count_lanes(logic [Lanes-1:0] flags);
-    logic [LaneCountW-1:0] node[2*Lanes-1];
-    for (int i = 0; i < Lanes; i++) begin
-      node[Lanes-1+i] = LaneCountW'(flags[i]);
-    end
-    for (int i = Lanes - 2; i >= 0; i--) begin
-      node[i] = node[2*i+1] + node[2*i+2];
-    end
-    return node[0];
-  endfunction
+  logic                             take_issue;
+  logic                             i_valid;
+  logic                             d_valid;
+  red_op_e                          d_opcode;
+  dtype_e                           d_dtype;
+  logic                             d_overwrite;
+  logic                             x_valid;
+  logic                             x_forward;
+  logic                             x_pad;
+  logic    [CFG.STREAM_BITS/16-1:0] x_sbe;
+  logic    [CFG.STREAM_BITS/16-1:0] x_ded;
+  logic                             lanes_valid;
 
   // ==========================================================================
-  // Decision queue
+  // Control
   // ==========================================================================
 
-  logic                      dec_full;
-  logic                      dec_empty;
-  logic                      dec_push;
-  logic                      dec_pop;
-  logic                      dec_bypass;
-  logic      [     DecW-1:0] dec_head_bits;
-  decision_t                 dec_head;
-  logic      [DecCountW-1:0] dec_count;
-
-  sbr_fifo_1r1w #(
-      .WIDTH(DecW),
-      .DEPTH(PACKET_CREDITS)
-  ) u_dec_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (dec_push),
-      .wdata(dec),
-      .full (dec_full),
-      .pop  (dec_pop),
-      .rdata(dec_head_bits),
-      .empty(dec_empty),
-      .count(dec_count)
+  sbr_accum_ctrl #(
+      .CFG       (CFG),
+      .decision_t(decision_t),
+      .pending_t (pending_t),
+      .slot_ref_t(slot_ref_t),
+      .buf_addr_t(buf_addr_t),
+      .cnt_evt_t (cnt_evt_t)
+  ) u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_last     (row_last),
+      .row_pad      (row_pad),
+      .row_frame_err(row_frame_err),
+      .packet_retire(packet_retire),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .slot_gen     (slot_gen),
+      .rmw_rd_valid (rmw_rd_valid),
+      .rmw_rd_addr  (rmw_rd_addr),
+      .rmw_wr_valid (rmw_wr_valid),
+      .rmw_wr_addr  (rmw_wr_addr),
+      .take_issue   (take_issue),
+      .i_valid      (i_valid),
+      .d_valid      (d_valid),
+      .d_opcode     (d_opcode),
+      .d_dtype      (d_dtype),
+      .d_overwrite  (d_overwrite),
+      .x_valid      (x_valid),
+      .x_forward    (x_forward),
+      .x_pad        (x_pad),
+      .x_sbe        (x_sbe),
+      .x_ded        (x_ded),
+      .w_poison     (rmw_wr_poison),
+      .pend_valid   (pend_valid),
+      .pend         (pend),
+      .poison_valid (poison_valid),
+      .poison_ready (poison_ready),
+      .poison_ref   (poison_ref),
+      .evt_valid    (evt_valid),
+      .evt          (evt)
   );
-
-  assign dec_head = decision_t'(dec_head_bits);
-
-  // ==========================================================================
-  // Row pairing and issue
-  // ==========================================================================
-
-  // Rows of the current decision are taken one cycle ahead of their read,
-  // so the row is taken when the next phase matches its bank. The slot
-  // generation is checked in the same cycle; the slot quarantine covers the
-  // extra cycle.
-  logic                        cur_valid;
-  decision_t                   cur;
-  logic      [      ROW_W-1:0] cur_row;
-  logic                        cur_stale;
-  logic      [       TagW-1:0] cur_tag;
-  logic      [       TagW-1:0] free_tag;
-  logic                        gen_match;
-  logic                        phase_due;
-  logic                        discard;
-  logic                        hold;
-  logic                        take;
-  logic                        take_issue;
-  logic                        first_issue;
-  logic                        finish;
-  logic                        load;
-  logic      [       TagW-1:0] issue_tag;
-  context_t                    ctx          [Contexts];
-  logic                        poison_room;
-  logic                        ecc_room;
-  logic      [QueueCountW-1:0] poison_count;
-  logic      [QueueCountW-1:0] ecc_count;
-
-  assign gen_match = (slot_gen[cur.slot[SlotBits-1:0]] == cur.gen);
-  assign phase_due = (cur_row[1:0] == phase + 2'd1);
-  assign discard = !cur.accept || cur_stale;
-
-  // Hold new rows while an ECC record or poison op could find no room
-  assign poison_room = 32'(poison_count) <= QueueDepth - RowsToQueues;
-  assign ecc_room = 32'(ecc_count) <= QueueDepth - RowsToQueues;
-  assign hold = !poison_room || !ecc_room;
-
-  // The generation compare gates only the issue, never row_ready, so the
-  // 1,024-way generation mux stays off the ingress handshake. A row of a
-  // packet that went stale still waits for its phase before it is dropped.
-  assign row_ready = cur_valid && (discard || (phase_due && !hold));
-  assign take = row_valid && row_ready;
-  assign take_issue = take && !discard && gen_match;
-  assign first_issue = take_issue && (cur_row == '0);
-  assign finish = take && row_last;
-  assign issue_tag = first_issue ? free_tag : cur_tag;
-
-  assign load = !cur_valid || finish;
-  assign dec_pop = load && !dec_empty;
-  assign dec_bypass = load && dec_empty && dec_valid;
-  assign dec_push = dec_valid && !dec_bypass;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_valid <= 1'b0;
-      cur       <= '0;
-      cur_row   <= '0;
-      cur_stale <= 1'b0;
-    end else if (load) begin
-      cur_valid <= !dec_empty || dec_valid;
-      cur_row   <= '0;
-      cur_stale <= 1'b0;
-      if (!dec_empty) begin
-        cur <= dec_head;
-      end else if (dec_valid) begin
-        cur <= dec;
-      end
-    end else if (take) begin
-      cur_row <= cur_row + 1'b1;
-      if (cur.accept && !gen_match) begin
-        cur_stale <= 1'b1;
-      end
-    end
-  end
-
-  // Packet contexts, one per packet with rows in the pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_tag  <= '0;
-      free_tag <= '0;
-      for (int c = 0; c < Contexts; c++) begin
-        ctx[c] <= '0;
-      end
-    end else if (first_issue) begin
-      cur_tag <= free_tag;
-      free_tag <= free_tag + 1'b1;
-      ctx[free_tag] <= '{
-          overwrite: cur.overwrite,
-          complete: cur.complete,
-          slot: cur.slot,
-          gen: cur.gen,
-          opcode: cur.opcode,
-          dtype: cur.dtype,
-          meta: cur.meta
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      packet_retire <= 1'b0;
-    end else begin
-      packet_retire <= finish;
-    end
-  end
-
-  // ==========================================================================
-  // Row control pipeline
-  // ==========================================================================
-
-  // Stages: I read request, D read data, X lane input, P lane stages, W write
-  row_ctl_t ctl_i;
-  row_ctl_t ctl_d;
-  row_ctl_t ctl_x;
-  row_ctl_t ctl_p      [LaneStages];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The write stage keeps the whole row control; pad and forward were used at the lane input
-  row_ctl_t ctl_w;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     forward_i;
-  row_ctl_t ctl_i_next;
-
-  // Two ops on one row are a multiple of four cycles apart, and the op
-  // issued four cycles earlier is the only write the read cannot see yet.
-  assign forward_i = ctl_i.valid && ctl_p[1].valid && (ctl_p[1].slot == ctl_i.slot) &&
-      (ctl_p[1].row == ctl_i.row);
-
-  always_comb begin
-    ctl_i_next         = ctl_i;
-    ctl_i_next.forward = forward_i;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_i <= '0;
-      ctl_d <= '0;
-      ctl_x <= '0;
-      for (int s = 0; s < LaneStages; s++) begin
-        ctl_p[s] <= '0;
-      end
-      ctl_w <= '0;
-    end else begin
-      ctl_i.valid <= take_issue;
-      if (take_issue) begin
-        ctl_i.tag       <= issue_tag;
-        ctl_i.slot      <= cur.slot;
-        ctl_i.row       <= cur_row;
-        ctl_i.first     <= (cur_row == '0);
-        ctl_i.last      <= row_last;
-        // A row that ends a badly framed packet is written poisoned like a
-        // padded row, so a completion that races the framing abort still
-        // reads it as uncorrectable.
-        ctl_i.pad       <= row_pad || row_frame_err;
-        ctl_i.frame_err <= row_frame_err;
-        ctl_i.forward   <= 1'b0;
-      end
-      ctl_d    <= ctl_i_next;
-      ctl_x    <= ctl_d;
-      ctl_p[0] <= ctl_x;
-      for (int s = 1; s < LaneStages; s++) begin
-        ctl_p[s] <= ctl_p[s-1];
-      end
-      ctl_w <= ctl_p[LaneStages-1];
-    end
-  end
-
-  always_comb begin
-    rmw_rd_valid     = ctl_i.valid;
-    rmw_rd_addr      = '0;
-    rmw_rd_addr.slot = ctl_i.slot;
-    rmw_rd_addr.row  = ctl_i.row;
-    rmw_wr_addr      = '0;
-    rmw_wr_addr.slot = ctl_w.slot;
-    rmw_wr_addr.row  = ctl_w.row;
-  end
 
   // ==========================================================================
   // Lanes
   // ==========================================================================
-
-  logic [Lanes-1:0] x_sbe;
-  logic [Lanes-1:0] x_ded;
-  logic             lanes_valid;
 
   sbr_accum_lanes #(
       .CFG(CFG)
@@ -337,17 +124,17 @@ module sbr_accum
       .rst_n      (rst_n),
       .take_issue (take_issue),
       .row_data   (row_data),
-      .i_valid    (ctl_i.valid),
-      .d_valid    (ctl_d.valid),
-      .d_opcode   (ctx[ctl_d.tag].opcode),
-      .d_dtype    (ctx[ctl_d.tag].dtype),
-      .d_overwrite(ctx[ctl_d.tag].overwrite),
+      .i_valid    (i_valid),
+      .d_valid    (d_valid),
+      .d_opcode   (d_opcode),
+      .d_dtype    (d_dtype),
+      .d_overwrite(d_overwrite),
       .rd_data    (rmw_rd_data),
       .rd_sbe     (rmw_rd_sbe),
       .rd_ded     (rmw_rd_ded),
-      .x_valid    (ctl_x.valid),
-      .x_forward  (ctl_x.forward),
-      .x_pad      (ctl_x.pad),
+      .x_valid    (x_valid),
+      .x_forward  (x_forward),
+      .x_pad      (x_pad),
       .x_sbe      (x_sbe),
       .x_ded      (x_ded),
       .w_valid    (lanes_valid),
@@ -355,307 +142,14 @@ module sbr_accum
       .w_poison   (rmw_wr_poison)
   );
 
-  assign rmw_wr_valid = ctl_w.valid;
-
-  // ==========================================================================
-  // ECC and framing outcome per row
-  // ==========================================================================
-
-  // Only the stored word of an accumulate op is used. Overwrite ops, padded
-  // rows and forwarded rows ignore what the read returned.
-  logic                  read_used;
-  logic [     Lanes-1:0] sbe_used;
-  logic [     Lanes-1:0] ded_used;
-  logic [LaneCountW-1:0] sbe_count;
-  logic [LaneCountW-1:0] ded_count;
-  logic                  ded_hit;
-  logic                  posted_q;
-  logic                  posted_before;
-  logic                  post_poison;
-  logic                  post_framing;
-
-  assign read_used = ctl_x.valid && !ctx[ctl_x.tag].overwrite && !ctl_x.pad && !ctl_x.forward;
-  assign sbe_used = read_used ? x_sbe : '0;
-  assign ded_used = read_used ? x_ded : '0;
-  assign sbe_count = count_lanes(sbe_used);
-  assign ded_count = count_lanes(ded_used);
-  assign ded_hit = (ded_used != '0);
-
-  // One poison op per packet; an uncorrectable word wins over framing
-  assign posted_before = !ctl_x.first && posted_q;
-  assign post_poison = ded_hit && !posted_before;
-  assign post_framing = ctl_x.valid && ctl_x.last && ctl_x.frame_err && !posted_before && !ded_hit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      posted_q <= 1'b0;
-    end else if (ctl_x.valid) begin
-      posted_q <= posted_before || ded_hit || post_framing;
-    end
-  end
-
-  // ==========================================================================
-  // Poison queue
-  // ==========================================================================
-
-  logic                              poison_push;
-  logic                              poison_full;
-  logic                              poison_empty;
-  slot_ref_t                         poison_in;
-  logic      [$bits(slot_ref_t)-1:0] poison_head_bits;
-
-  assign poison_push = post_poison || post_framing;
-
-  always_comb begin
-    poison_in        = '0;
-    poison_in.slot   = ctl_x.slot;
-    poison_in.gen    = ctx[ctl_x.tag].gen;
-    poison_in.mark   = post_framing ? MARK_FRAMING : MARK_POISON;
-    poison_in.reason = post_framing ? NT_FRAMING : NT_POISON;
-  end
-
-  sbr_fifo #(
-      .WIDTH($bits(slot_ref_t)),
-      .DEPTH(QueueDepth)
-  ) u_poison_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (poison_push),
-      .wdata(poison_in),
-      .full (poison_full),
-      .pop  (poison_valid && poison_ready),
-      .rdata(poison_head_bits),
-      .empty(poison_empty),
-      .count(poison_count)
-  );
-
-  assign poison_valid = !poison_empty;
-  assign poison_ref   = slot_ref_t'(poison_head_bits);
-
-  // ==========================================================================
-  // Completion
-  // ==========================================================================
-
-  logic poisoned_q;
-  logic poisoned_before;
-  logic row_poisoned;
-
-  assign poisoned_before = !ctl_w.first && poisoned_q;
-  assign row_poisoned = (rmw_wr_poison != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poisoned_q <= 1'b0;
-    end else if (ctl_w.valid) begin
-      poisoned_q <= poisoned_before || row_poisoned;
-    end
-  end
-
-  // The pend leaves the cycle after the last row's write request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid <= 1'b0;
-      pend       <= '0;
-    end else begin
-      pend_valid <= ctl_w.valid && ctl_w.last && ctx[ctl_w.tag].complete && !ctl_w.frame_err &&
-          !poisoned_before && !row_poisoned;
-      if (ctl_w.valid && ctl_w.last) begin
-        pend.slot <= ctx[ctl_w.tag].slot;
-        pend.gen  <= ctx[ctl_w.tag].gen;
-        pend.meta <= ctx[ctl_w.tag].meta;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Events
-  // ==========================================================================
-
-  // One record per row with errors, drained as one event per word
-  logic                            ecc_push;
-  logic                            ecc_full;
-  logic                            ecc_empty;
-  logic                            ecc_pop;
-  ecc_rec_t                        ecc_in;
-  logic     [$bits(ecc_rec_t)-1:0] ecc_head_bits;
-  logic                            drain_valid;
-  ecc_rec_t                        drain;
-  logic                            drain_done;
-  cnt_evt_t                        drain_evt;
-
-  assign ecc_push = (sbe_count != '0) || (ded_count != '0) || post_framing;
-
-  always_comb begin
-    ecc_in               = '0;
-    ecc_in.group         = ctx[ctl_x.tag].meta.group;
-    ecc_in.slot          = ctl_x.slot;
-    ecc_in.seq           = ctx[ctl_x.tag].meta.seq;
-    ecc_in.corrected     = sbe_count;
-    ecc_in.uncorrectable = ded_count;
-    ecc_in.framing       = post_framing;
-  end
-
-  sbr_fifo #(
-      .WIDTH($bits(ecc_rec_t)),
-      .DEPTH(QueueDepth)
-  ) u_ecc_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (ecc_push),
-      .wdata(ecc_in),
-      .full (ecc_full),
-      .pop  (ecc_pop),
-      .rdata(ecc_head_bits),
-      .empty(ecc_empty),
-      .count(ecc_count)
-  );
-
-  assign drain_done = drain_valid &&
-      ((32'(drain.corrected) + 32'(drain.uncorrectable) + 32'(drain.framing)) == 1);
-  assign ecc_pop = !ecc_empty && (!drain_valid || drain_done);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_valid <= 1'b0;
-      drain       <= '0;
-    end else if (ecc_pop) begin
-      drain_valid <= 1'b1;
-      drain       <= ecc_rec_t'(ecc_head_bits);
-    end else if (drain_done) begin
-      drain_valid <= 1'b0;
-    end else if (drain_valid) begin
-      if (drain.corrected != '0) begin
-        drain.corrected <= drain.corrected - 1'b1;
-      end else if (drain.uncorrectable != '0) begin
-        drain.uncorrectable <= drain.uncorrectable - 1'b1;
-      end else begin
-        drain.framing <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    drain_evt             = '0;
-    drain_evt.kind        = CE_ERROR;
-    drain_evt.group_valid = 1'b1;
-    drain_evt.group       = drain.group;
-    drain_evt.reason      = DROP_NONE;
-    drain_evt.slot        = drain.slot;
-    drain_evt.seq         = drain.seq;
-    if (drain.corrected != '0) begin
-      drain_evt.fault = EV_ECC_CORRECTED;
-    end else if (drain.uncorrectable != '0) begin
-      drain_evt.fault = EV_ECC_UNCORRECTABLE;
-    end else begin
-      drain_evt.fault = EV_FRAMING;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evt_valid <= 1'b0;
-      evt       <= '0;
-    end else begin
-      evt_valid <= drain_valid;
-      if (drain_valid) begin
-        evt <= drain_evt;
-      end
-    end
-  end
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Decisions held: queued plus the current one
-  logic [ DecCountW:0] held;
-  logic [Contexts-1:0] tag_busy;
-
-  assign held = (DecCountW + 1)'(dec_count) + (DecCountW + 1)'(cur_valid);
-
-  always_comb begin
-    tag_busy = '0;
-    for (int t = 0; t < Contexts; t++) begin
-      tag_busy[t] = (ctl_i.valid && (ctl_i.tag == TagW'(t))) ||
-          (ctl_d.valid && (ctl_d.tag == TagW'(t))) ||
-          (ctl_x.valid && (ctl_x.tag == TagW'(t))) ||
-          (ctl_w.valid && (ctl_w.tag == TagW'(t)));
-      for (int s = 0; s < LaneStages; s++) begin
-        tag_busy[t] = tag_busy[t] || (ctl_p[s].valid && (ctl_p[s].tag == TagW'(t)));
-      end
-    end
-  end
-
   /* verilator lint_off SYNCASYNCNET */
-  a_read_at_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rmw_rd_valid |-> rmw_rd_addr.row[1:0] == phase);
-
-  a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid == $past(rmw_rd_valid, 6));
-
-  a_write_address :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid |-> rmw_wr_addr == $past(
-      rmw_rd_addr, 6
-  ));
-
-  a_no_bank_clash :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rmw_rd_valid && rmw_wr_valid |-> rmw_rd_addr.row[1:0] != rmw_wr_addr.row[1:0]);
-
   a_lanes_match_control :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_valid == ctl_w.valid);
-
-  a_decision_never_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> !dec_full);
-
-  a_decision_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= PACKET_CREDITS);
-
-  a_rows_per_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> row_last == (cur_row == cur.last_row));
-
-  a_frame_err_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) take && row_frame_err |-> row_last);
-
-  a_accepted_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cur_valid && cur.accept |-> 32'(cur.slot) < CFG.SLOTS);
-
-  a_forward_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_x.valid && ctl_x.forward |->
-      ctl_w.valid && ctl_w.slot == ctl_x.slot && ctl_w.row == ctl_x.row);
-
-  // Every other op in flight is on another bank, so it is on another row
-  a_single_forward_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_i.valid |->
-      !(ctl_d.valid && ctl_d.slot == ctl_i.slot && ctl_d.row == ctl_i.row) &&
-      !(ctl_x.valid && ctl_x.slot == ctl_i.slot && ctl_x.row == ctl_i.row) &&
-      !(ctl_p[0].valid && ctl_p[0].slot == ctl_i.slot && ctl_p[0].row == ctl_i.row) &&
-      !(ctl_p[2].valid && ctl_p[2].slot == ctl_i.slot && ctl_p[2].row == ctl_i.row) &&
-      !(ctl_w.valid && ctl_w.slot == ctl_i.slot && ctl_w.row == ctl_i.row));
-
-  a_context_free :
-  assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> !tag_busy[free_tag]);
-
-  a_poison_room :
-  assert property (@(posedge clk) disable iff (!rst_n) poison_push |-> !poison_full);
-
-  a_ecc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_push |-> !ecc_full);
-
-  a_poison_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      poison_valid && !poison_ready |=> poison_valid && $stable(
-      poison_ref
-  ));
-
-  a_pend_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> $past(rmw_wr_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_valid == rmw_wr_valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
