@@ -1016,6 +1016,8 @@ Address    Name               Access   Reset       Content
                                                    [27:18] group, 0 when empty
 0x074      EVENT1             RO       0x00000000  oldest event record: chunk sequence
 0x078      EVENT_POP          WO       -           removes the oldest event record
+0x07C      EVENT2             RO       0x00000000  oldest event record: [15:0] destination,
+                                                   [16] multicast
 0x080      ERR_INJECT         RW       0x00000000  [0] arm, [1] two bits, [7:2] bit A,
                                                    [13:8] bit B, [19:14] lane
 0x090      COUNTER_GROUP      RW       0x00000000  [15:0] group shown at 0x094 to 0x0A4
@@ -1095,8 +1097,25 @@ Code  Name                 Recorded when                                       C
 8     NOTIFY_DROPPED       a notification is dropped                           none
 ====  ===================  ==================================================  ==========
 
+The fields of the oldest record are listed below. All three registers read 0
+when the queue is empty.
+
+========  =====  ==============================================================
+Register  Bits   Field
+========  =====  ==============================================================
+EVENT0    7:0    code
+EVENT0    17:8   slot, 0 in a NOTIFY_DROPPED record
+EVENT0    27:18  group
+EVENT1    31:0   chunk sequence
+EVENT2    15:0   destination of a NOTIFY_DROPPED record, 0 in other records
+EVENT2    16     1 when that destination is a multicast group
+========  =====  ==============================================================
+
 A record holds the slot, group and chunk sequence concerned. A NOTIFY_DROPPED
-record holds slot 0, because a notification request carries no slot.
+record holds slot 0, because a notification request carries no slot. It
+identifies the lost notification by its group, chunk sequence and destination
+(the multicast group of a notification or the port of a late notification, as
+``m_axis_tuser`` would have carried it).
 
 
 15  Concurrent Requests

@@ -60,6 +60,8 @@ module sbr_event_queue
           rec_q[s].slot  <= evt[s].slot;
           rec_q[s].group <= evt[s].group;
           rec_q[s].seq   <= evt[s].seq;
+          rec_q[s].mcast <= evt[s].mcast;
+          rec_q[s].dest  <= evt[s].dest;
         end
       end
     end

@@ -539,6 +539,8 @@ package sbr_pkg;
     event_code_e        fault;
     logic [SLOT_W-1:0]  slot;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } cnt_evt_t;
 
   typedef struct packed {
@@ -546,6 +548,8 @@ package sbr_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [GROUP_W-1:0] group;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } event_rec_t;
 
   typedef enum logic [1:0] {

@@ -95,6 +95,7 @@ module sbr_regs
   localparam logic [AXIL_ADDR_W-1:0] AddrEvent0 = 12'h070;
   localparam logic [AXIL_ADDR_W-1:0] AddrEvent1 = 12'h074;
   localparam logic [AXIL_ADDR_W-1:0] AddrEventPop = 12'h078;
+  localparam logic [AXIL_ADDR_W-1:0] AddrEvent2 = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] AddrErrInject = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] AddrCounterGroup = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] AddrGroupCounter = 12'h094;
@@ -427,6 +428,11 @@ module sbr_regs
       AddrEvent1[AXIL_ADDR_W-1:2]: begin
         if (event_valid) begin
           read_value = event_head.seq;
+        end
+      end
+      AddrEvent2[AXIL_ADDR_W-1:2]: begin
+        if (event_valid) begin
+          read_value = {15'd0, event_head.mcast, event_head.dest};
         end
       end
       AddrErrInject[AXIL_ADDR_W-1:2]:    read_value = 32'(err_inject_q);

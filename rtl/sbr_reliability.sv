@@ -300,8 +300,12 @@ module sbr_reliability
     drop_evt[0].seq   = copy_req.meta.seq;
     drop_evt[1].group = notify_req.group;
     drop_evt[1].seq   = notify_req.seq;
+    drop_evt[1].mcast = notify_req.mcast;
+    drop_evt[1].dest  = notify_req.dest;
     drop_evt[2].group = bld_notify.group;
     drop_evt[2].seq   = bld_notify.seq;
+    drop_evt[2].mcast = bld_notify.mcast;
+    drop_evt[2].dest  = bld_notify.dest;
   end
 
   always_comb begin

@@ -33,6 +33,7 @@
 #define SBR_EVENT0                 0x070u
 #define SBR_EVENT1                 0x074u
 #define SBR_EVENT_POP              0x078u
+#define SBR_EVENT2                 0x07Cu
 #define SBR_ERR_INJECT             0x080u
 #define SBR_COUNTER_GROUP          0x090u
 #define SBR_GRP_PACKETS            0x094u
@@ -148,6 +149,11 @@
 #define SBR_EVENT0_SLOT_MASK          0x0003FF00u
 #define SBR_EVENT0_GROUP_SHIFT        18
 #define SBR_EVENT0_GROUP_MASK         0x0FFC0000u
+
+/* EVENT2, the destination of a dropped notification (0 for other codes) */
+#define SBR_EVENT2_DEST_SHIFT         0
+#define SBR_EVENT2_DEST_MASK          0x0000FFFFu
+#define SBR_EVENT2_MCAST              0x00010000u
 
 /* ERR_INJECT */
 #define SBR_ERR_INJECT_ARM            0x00000001u

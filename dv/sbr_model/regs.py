@@ -30,6 +30,7 @@ COMPL_COUNT = 0x064
 EVENT0 = 0x070
 EVENT1 = 0x074
 EVENT_POP = 0x078
+EVENT2 = 0x07C
 ERR_INJECT = 0x080
 COUNTER_GROUP = 0x090
 GRP_PACKETS = 0x094
@@ -55,6 +56,14 @@ ID_VALUE = 0x53425231
 CTRL_RESET = 0x1
 WRR_RESET = 0x00010204
 TICK_CYCLES = 256
+
+EVENT2_MCAST = 1 << 16
+
+
+def event_destination(mcast, dest):
+    """EVENT2 of a NOTIFY_DROPPED record."""
+    return (EVENT2_MCAST if mcast else 0) | (dest & 0xFFFF)
+
 
 STATUS_INIT_DONE = 1 << 0
 STATUS_CMD_FULL = 1 << 1

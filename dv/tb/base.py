@@ -347,7 +347,11 @@ class SbrTest(uvm_test):
     async def check_events_queue(self):
         expected = Counter(self.model.events)
         records = await self.csr.events()
-        seen = Counter((code, group, seq) for code, group, seq, _slot in records)
+        seen = Counter((code, group, seq) for code, group, seq, _slot, _dest in records)
+        stray = [record for record in records
+                 if record[0] != regs.EV_NOTIFY_DROPPED and record[4] != 0]
+        if stray:
+            return [f"EVENT2 not 0 in records {stray}"]
         if len(self.model.events) > 32:
             if len(records) != 32:
                 return [f"event queue holds {len(records)} records, model overflowed"]

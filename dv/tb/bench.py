@@ -372,8 +372,10 @@ class RegisterAgent(uvm_component):
                 if first == 0:
                     break
                 seq = await self.read32(regs.EVENT1)
+                destination = await self.read32(regs.EVENT2)
                 await self.write32(regs.EVENT_POP, 1)
-                records.append((first & 0xFF, (first >> 18) & 0x3FF, seq, (first >> 8) & 0x3FF))
+                records.append((first & 0xFF, (first >> 18) & 0x3FF, seq, (first >> 8) & 0x3FF,
+                                destination))
         return records
 
 

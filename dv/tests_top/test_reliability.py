@@ -298,27 +298,51 @@ class NotifyOverflow(SbrTest):
         await self.drained(2 * TICK + self.config.slots + 400)
         dropped = await self.csr.read32(regs.NOTIFY_DROPS)
         status = await self.csr.read32(regs.INT_STATUS)
-        self.env.egress.sink.pause = False
-        await self.drained(1000)
-        self.report("notifications dropped", dropped)
         # the one notification already offered on the held m_axis is no longer queued
         if dropped not in (2 * chunks - 32, 2 * chunks - 33):
             raise TestFailure(f"NOTIFY_DROPS {dropped} with egress held, expected "
                               f"{2 * chunks - 33} or {2 * chunks - 32}")
         if not status & regs.INT_EVENT_OVERFLOW:
             raise TestFailure(f"INT_STATUS 0x{status:x}: no EVENT_OVERFLOW after 48 records")
-        notices = self.seen(kind="notify")
-        if len(notices) + dropped != 2 * chunks:
-            raise TestFailure(f"{len(notices)} notifications left and {dropped} dropped for "
-                              f"{2 * chunks} expiries")
         records = await self.csr.events()
-        codes = sorted({code for code, _g, _s, _slot in records})
+        codes = sorted({code for code, _g, _s, _slot, _d in records})
         if len(records) != 32 or not set(codes) <= {regs.EV_TIMEOUT, regs.EV_NOTIFY_DROPPED}:
             raise TestFailure(f"{len(records)} event records with codes {codes}")
-        for group in (11, 12):
+
+        # With the queue still full and the records read, four more expiries of
+        # group 11 and a late notification of group 12 are dropped and recorded
+        extra = 4
+        late_port = 5
+        for seq in range(chunks, chunks + extra):
+            self.send(11, seq, 0, P)
+        self.send(12, chunks - 1, 1, P, port=late_port)
+        await self.drained(2 * TICK + self.config.slots + 400)
+        total = await self.csr.read32(regs.NOTIFY_DROPS)
+        if total != dropped + extra + 1:
+            raise TestFailure(f"NOTIFY_DROPS {total} after {extra + 1} more notifications "
+                              f"with the queue full, expected {dropped + extra + 1}")
+        records = await self.csr.events()
+        found = sorted((group, seq, slot, destination)
+                       for code, group, seq, slot, destination in records
+                       if code == regs.EV_NOTIFY_DROPPED)
+        expected = sorted([(11, seq, 0, regs.event_destination(1, 0x4000 + 11))
+                           for seq in range(chunks, chunks + extra)] +
+                          [(12, chunks - 1, 0, regs.event_destination(0, late_port))])
+        if found != expected:
+            raise TestFailure(f"NOTIFY_DROPPED records (group, seq, slot, EVENT2) {found}, "
+                              f"expected {expected}")
+
+        self.env.egress.sink.pause = False
+        await self.drained(1000)
+        self.report("notifications dropped", total)
+        notices = self.seen(kind="notify") + self.seen(kind="late")
+        if len(notices) + total != 2 * chunks + extra + 1:
+            raise TestFailure(f"{len(notices)} notifications left and {total} dropped for "
+                              f"{2 * chunks + extra + 1} requests")
+        for group, errors in ((11, chunks + extra), (12, chunks)):
             values = await self.csr.group_counters(group)
-            if values["errors"] != chunks:
-                raise TestFailure(f"g{group} GRP_ERRORS {values['errors']}, expected {chunks}")
+            if values["errors"] != errors:
+                raise TestFailure(f"g{group} GRP_ERRORS {values['errors']}, expected {errors}")
 
 
 @pyuvm.test()

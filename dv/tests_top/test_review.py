@@ -685,7 +685,7 @@ class CopyStormIsolation(ReviewTest):
             raise TestFailure(f"{len(copies)} copies and {drops} drops for "
                               f"{len(requests)} requests")
         records = await self.csr.events()
-        if any((code, group) != (regs.EV_COPY_DROPPED, storm) for code, group, _s, _l in records):
+        if any((code, group) != (regs.EV_COPY_DROPPED, storm) for code, group, _s, _l, _d in records):
             raise TestFailure(f"event records other than COPY_DROPPED of the storm: {records}")
         if len(records) != min(drops, 32):
             raise TestFailure(f"{len(records)} COPY_DROPPED records for {drops} drops")
