@@ -220,9 +220,14 @@ module sbr_accum_ctrl
       end else if (dec_valid) begin
         cur <= dec;
       end
-    end else if (take) begin
-      cur_row <= cur_row + 1'b1;
-      if (cur.accept && !gen_match) begin
+    end else begin
+      if (take) begin
+        cur_row <= cur_row + 1'b1;
+      end
+
+      // Watched every cycle, not only when a row is taken, so a generation
+      // that wraps back while the packet pauses can never make it match again
+      if (cur_valid && cur.accept && !gen_match) begin
         cur_stale <= 1'b1;
       end
     end
