@@ -921,21 +921,40 @@ disabled timeout can last until an abort.
 ---------------------------------
 
 Commands leave the queue in push order. A group has at most one command
-running. A command for a group that has a command running waits in a parking
-buffer of 8 entries shared by all groups, so it does not hold up commands to
-other groups, and the group's parked commands start in push order when the
-running one completes. Up to 16 commands run at once, each in its own
-context. When no context is free, the queue head waits. The queue head also
-waits while the completion queue has no room for the completion of every
-command that has left the queue and not completed.
+running. Up to 16 commands run at once, each in its own context. When no
+context is free, the queue head waits. The queue head also waits while the
+completion queue has no room for the completion of every command that has
+left the queue and not completed.
+
+A command whose group has a command running is handled as listed below. A
+running MODIFY or RETIRE is draining once its first op has been answered with
+OK, and a running ABORT is draining from the start.
+
+====================================================  =======================
+Group of the command at the queue head                Action
+====================================================  =======================
+has commands parked                                   parks
+runs a draining MODIFY, RETIRE or ABORT               parks
+runs a CREATE or SET_QUOTA                            waits at the queue head
+runs a MODIFY or RETIRE whose first op is unanswered  waits at the queue head
+====================================================  =======================
+
+The parking buffer has 8 entries shared by all groups, so a long drain does
+not hold up commands to other groups. A parked command keeps its entry until
+it starts, and the group's parked commands start in push order when the
+running one completes. A command that waits at the queue head starts when the
+running command completes, and it neither parks nor completes with BUSY. A
+burst of commands to one group that would each complete at once alone
+therefore completes in push order, each with its own status, however long the
+burst.
 
 Commands to one group complete in push order, with three exceptions:
 
-* An abort does not park. Its group's running and parked commands complete
-  with ABORTED when it starts, and the abort completes after its walks.
-  Commands pushed after the abort park behind it.
-* A command that must park while the parking buffer is full completes at once
-  with BUSY.
+* An abort does not park or wait at the queue head. Its group's running and
+  parked commands complete with ABORTED when it starts, and the abort
+  completes after its walks. Commands pushed after the abort park behind it.
+* A command that must park while all 8 entries of the parking buffer are in
+  use completes at once with BUSY. This is the only case of BUSY.
 * An abort of a group that is already ABORTING completes at once with
   BAD_STATE.
 

@@ -46,10 +46,6 @@ module sbr_cmd_engine
   // Types
   // --------------------------------------------------------------------------
   typedef struct packed {
-`ifndef SYNTHESIS
-    // Push order, read by the ordering assertions only
-    logic [31:0]          seq;
-`endif
     cmd_e                 opcode;
     logic [TAG_W-1:0]     tag;
     logic [GROUP_W-1:0]   group;
@@ -90,10 +86,6 @@ module sbr_cmd_engine
     cmd_e                  victim_opcode;
     logic [TAG_W-1:0]      victim_tag;
     logic [ParkCountW-1:0] doomed;
-`ifndef SYNTHESIS
-    logic [31:0]           abort_seq;
-    logic [31:0]           victim_seq;
-`endif
   } ctx_t;
 
   // --------------------------------------------------------------------------
@@ -152,16 +144,9 @@ module sbr_cmd_engine
   queue_entry_t                            head;
   logic                                    take;
 
-`ifndef SYNTHESIS
-  logic [31:0] push_seq_q;
-`endif
-
   always_comb begin
     push_entry = decode(push_words);
     push_entry.cmd.barrier = hdr_accepted_count;
-`ifndef SYNTHESIS
-    push_entry.cmd.seq = push_seq_q;
-`endif
   end
 
   assign push_ready = init_done && !queue_full;
@@ -189,8 +174,8 @@ module sbr_cmd_engine
   // Context state and lookups
   // ==========================================================================
 
-  ctx_t                ctx_q        [Contexts];
-  ctx_t                ctx_d        [Contexts];
+  ctx_t                ctx_q            [Contexts];
+  ctx_t                ctx_d            [Contexts];
 
   logic [Contexts-1:0] ctx_busy;
   logic [Contexts-1:0] ctx_done;
@@ -201,6 +186,7 @@ module sbr_cmd_engine
   logic [Contexts-1:0] free_pick;
   logic [Contexts-1:0] op_req;
   logic [Contexts-1:0] walk_req;
+  logic [Contexts-1:0] first_op_running;
   logic [Contexts-1:0] cancel;
 
   always_comb begin
@@ -214,6 +200,9 @@ module sbr_cmd_engine
       op_req[i]       = (ctx_q[i].phase == CX_ISSUE) && !cancel[i] &&
           (ctx_q[i].barrier_met || headers_passed(ctx_q[i].cmd.barrier));
       walk_req[i] = (ctx_q[i].phase == CX_WALK_Q) && !cancel[i];
+      first_op_running[i] = (ctx_q[i].phase inside {CX_ISSUE, CX_WAIT_RSP}) &&
+          (ctx_q[i].co inside {CO_CREATE, CO_QUOTA, CO_MODIFY, CO_RETIRE}) &&
+          !ctx_q[i].abort_pending;
     end
   end
 
@@ -230,9 +219,6 @@ module sbr_cmd_engine
     ctx.cmd.barrier   = ctx.abort_barrier;
     ctx.barrier_met   = 1'b0;
     ctx.abort_pending = 1'b0;
-`ifndef SYNTHESIS
-    ctx.cmd.seq = ctx.abort_seq;
-`endif
     return ctx;
   endfunction
 
@@ -267,6 +253,8 @@ module sbr_cmd_engine
   logic                      head_live;
   logic                      head_has_ctx;
   logic                      head_hold;
+  logic                      head_parked;
+  logic                      head_wait;
   logic                      head_is_abort;
   logic                      head_busy;
   logic                      head_aborting;
@@ -289,7 +277,15 @@ module sbr_cmd_engine
   // A group's context that is handing over to its next command holds the head
   // for that group back for a cycle, so nothing parks behind a leaving context.
   assign head_hold = ((head_match & ctx_done) != '0);
-  assign head_live = !queue_empty && owed_room && !head_hold;
+
+  // A command behind a group command that is still in its first op waits at
+  // the head instead of parking. That op is answered within the background
+  // share, and only a drain is long enough to need the parking buffer, so a
+  // burst of quick commands never completes BUSY.
+  assign head_wait = !head.bad_group && !head_is_abort && !head_parked &&
+      ((head_match & first_op_running) != '0);
+
+  assign head_live = !queue_empty && owed_room && !head_hold && !head_wait;
   assign head_is_abort = (head.cmd.opcode == CMD_ABORT);
   assign head_busy = head_has_ctx && !head_is_abort && park_full;
   assign head_aborting = head_is_abort && ((head_match & ctx_abortish) != '0);
@@ -350,6 +346,8 @@ module sbr_cmd_engine
       .look_hit   (park_hit),
       .look_doomed(park_doomed),
       .look_entry (park_entry),
+      .probe_group(head.cmd.group),
+      .probe_hit  (head_parked),
       .take       (park_take)
   );
 
@@ -585,9 +583,6 @@ module sbr_cmd_engine
         ctx_d[i].victim_valid  = 1'b1;
         ctx_d[i].victim_opcode = ctx_q[i].cmd.opcode;
         ctx_d[i].victim_tag    = ctx_q[i].cmd.tag;
-`ifndef SYNTHESIS
-        ctx_d[i].victim_seq = ctx_q[i].cmd.seq;
-`endif
         ctx_d[i] = abort_takeover(ctx_d[i]);
       end else begin
         case (ctx_q[i].phase)
@@ -706,9 +701,6 @@ module sbr_cmd_engine
         ctx_d[i].abort_tag     = head.cmd.tag;
         ctx_d[i].abort_barrier = head.cmd.barrier;
         ctx_d[i].doomed        = park_doom_count;
-`ifndef SYNTHESIS
-        ctx_d[i].abort_seq = head.cmd.seq;
-`endif
       end
     end
   end
@@ -735,14 +727,12 @@ module sbr_cmd_engine
   /* verilator lint_off PROCASSINIT */
   bit                  reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic [        31:0] done_seq_q        [CFG.GROUPS];
   logic                order_ok;
   logic                walk_open_q;
   logic [ GROUP_W-1:0] walk_open_group_q;
   logic [     POS_W:0] walk_next_q;
   logic                walk_ok;
   int                  held_commands;
-  logic [        31:0] pushed_seq;
   logic [ GROUP_W-1:0] pushed_group;
   logic                rsp_kind_ok;
   logic [Contexts-1:0] abort_pending_vec;
@@ -757,38 +747,51 @@ module sbr_cmd_engine
     end
   end
 
-  // Push order and per-group completion order
+  // Per-group completion order
+  // A command that a context answers for is queued here as it leaves the
+  // command queue. A context completion must match the oldest entry of its
+  // group.
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [TAG_W-1:0]   tag;
+    cmd_e               opcode;
+  } taken_t;
+
+  taken_t taken_q     [$];
+  int     taken_index;
+  logic   ctx_compl;
+  logic   ctx_take;
+
+  assign ctx_compl = compl_any && !compl_grant[Dispatch];
+  assign ctx_take  = dispatch_mark || dispatch_park || dispatch_start;
+
   always_comb begin
-    pushed_seq   = '0;
     pushed_group = '0;
     for (int i = 0; i < Contexts; i++) begin
       if (compl_grant[i]) begin
         pushed_group = ctx_q[i].cmd.group;
-        if (grant_victim[i]) begin
-          pushed_seq = ctx_q[i].victim_seq;
-        end else if (grant_own[i]) begin
-          pushed_seq = ctx_q[i].cmd.seq;
-        end else begin
-          pushed_seq = park_entry.seq;
-        end
       end
     end
-    order_ok = !(compl_any && !compl_grant[Dispatch]) ||
-        (pushed_seq > done_seq_q[32'(pushed_group)%CFG.GROUPS]);
+    taken_index = -1;
+    for (int k = taken_q.size() - 1; k >= 0; k--) begin
+      if (taken_q[k].group == pushed_group) begin
+        taken_index = k;
+      end
+    end
+    order_ok = !ctx_compl || ((taken_index >= 0) &&
+        (taken_q[taken_index].tag == push_word.tag) &&
+        (taken_q[taken_index].opcode == push_word.opcode));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_seq_q <= 32'd1;
-      for (int g = 0; g < CFG.GROUPS; g++) begin
-        done_seq_q[g] <= '0;
-      end
+      taken_q.delete();
     end else begin
-      if (push_fire) begin
-        push_seq_q <= push_seq_q + 1'b1;
+      if (ctx_compl && (taken_index >= 0)) begin
+        taken_q.delete(taken_index);
       end
-      if (compl_any && !compl_grant[Dispatch]) begin
-        done_seq_q[32'(pushed_group)%CFG.GROUPS] <= pushed_seq;
+      if (ctx_take) begin
+        taken_q.push_back('{group: head.cmd.group, tag: head.cmd.tag, opcode: head.cmd.opcode});
       end
     end
   end

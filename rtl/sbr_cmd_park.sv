@@ -22,6 +22,8 @@ module sbr_cmd_park
     output logic                         look_hit,
     output logic                         look_doomed,
     output entry_t                       look_entry,
+    input  logic   [        GROUP_W-1:0] probe_group,
+    output logic                         probe_hit,
     input  logic                         take
 );
 
@@ -31,17 +33,18 @@ module sbr_cmd_park
   // the oldest command of a group.
   logic   [  DEPTH-1:0] valid_q;
   logic   [  DEPTH-1:0] doomed_q;
-  logic   [GROUP_W-1:0] group_q    [DEPTH];
-  entry_t               entry_q    [DEPTH];
+  logic   [GROUP_W-1:0] group_q     [DEPTH];
+  entry_t               entry_q     [DEPTH];
 
   logic   [  DEPTH-1:0] valid_d;
   logic   [  DEPTH-1:0] doomed_d;
-  logic   [GROUP_W-1:0] group_d    [DEPTH];
-  entry_t               entry_d    [DEPTH];
+  logic   [GROUP_W-1:0] group_d     [DEPTH];
+  entry_t               entry_d     [DEPTH];
 
   logic   [  DEPTH-1:0] look_match;
   logic   [  DEPTH-1:0] look_first;
   logic   [  DEPTH-1:0] doom_match;
+  logic   [  DEPTH-1:0] probe_match;
   logic   [  DEPTH-1:0] shift;
   logic   [  DEPTH-1:0] ins_slot;
   logic   [  DEPTH-1:0] kept_valid;
@@ -57,9 +60,18 @@ module sbr_cmd_park
     end
   end
 
+  // Kept apart from the lookup above, which depends on this result through
+  // the completion arbiter
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      probe_match[k] = valid_q[k] && (group_q[k] == probe_group);
+    end
+  end
+
   assign look_first = look_match & (~look_match + 1'b1);
   assign doom_count = CountW'($countones(doom_match));
   assign look_hit   = (look_match != '0);
+  assign probe_hit  = (probe_match != '0);
 
   always_comb begin
     look_doomed = 1'b0;

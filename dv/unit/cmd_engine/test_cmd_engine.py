@@ -610,6 +610,38 @@ async def test_busy_when_parking_full(dut):
 
 
 @cocotb.test()
+async def test_burst_of_quick_commands(dut):
+    bench = Bench(dut, seed=12, op_ready_rate=0.3)
+    await bench.reset()
+    group, other = 6, 7
+    burst = [bench.push(Command(CMD_CREATE, group, tag=1, epoch=1))]
+    burst += [bench.push(Command(CMD_SET_QUOTA, group, tag=2 + k, quota=k))
+              for k in range(PARK_DEPTH + 2)]
+    again = bench.push(Command(CMD_CREATE, group, tag=20, epoch=1))
+    same_epoch = bench.push(Command(CMD_MODIFY, group, tag=21, epoch=1))
+    last_quota = bench.push(Command(CMD_SET_QUOTA, group, tag=22, quota=5))
+    unrelated = bench.push(Command(CMD_CREATE, other, tag=23))
+    most_parked = 0
+    while not bench.settled():
+        await bench.step()
+        most_parked = max(most_parked, int(dut.u_dut.park_count.value))
+        assert bench.cycle < 20000, "burst did not finish"
+    await bench.drain()
+    bench.match()
+    # Each command would complete at once alone, so none parks or is BUSY
+    assert most_parked == 0, most_parked
+    assert all(c.status == ST_OK for c in burst), burst
+    assert again.status == ST_BAD_STATE and same_epoch.status == ST_BAD_ARG
+    assert last_quota.status == ST_OK and unrelated.status == ST_OK
+    order = [c["tag"] for c in bench.completions if c["group"] == group]
+    assert order == list(range(1, 2 + PARK_DEPTH + 2)) + [20, 21, 22], order
+    assert op_names(bench.ops_of(group)) == ([("cmd", CO_CREATE)] +
+                                             [("cmd", CO_QUOTA)] * (PARK_DEPTH + 2) +
+                                             [("cmd", CO_CREATE), ("cmd", CO_MODIFY),
+                                              ("cmd", CO_QUOTA)])
+
+
+@cocotb.test()
 async def test_abort_bypasses_parked(dut):
     bench = Bench(dut, seed=7)
     await bench.reset()
@@ -656,12 +688,13 @@ async def test_abort_after_running_create(dut):
     abort = bench.push(Command(CMD_ABORT, group, tag=3))
     await bench.drain()
     bench.match()
-    # The create runs to its end; only the parked quota is cancelled
-    assert create.status == ST_OK and quota.status == ST_ABORTED and abort.status == ST_OK
+    # The quota waits at the head for the create, so both run to their ends
+    # before the abort takes the context over
+    assert create.status == ST_OK and quota.status == ST_OK and abort.status == ST_OK
     assert [c["tag"] for c in bench.completions] == [1, 2, 3]
-    assert op_names(bench.ops_of(group)) == [("cmd", CO_CREATE), ("cmd", CO_ABORT),
-                                             ("walk", WALK_ABORT), ("walk", WALK_CLEAR),
-                                             ("cmd", CO_FREE)]
+    assert op_names(bench.ops_of(group)) == [("cmd", CO_CREATE), ("cmd", CO_QUOTA),
+                                             ("cmd", CO_ABORT), ("walk", WALK_ABORT),
+                                             ("walk", WALK_CLEAR), ("cmd", CO_FREE)]
 
 
 @cocotb.test()
@@ -813,7 +846,7 @@ def run_build(name):
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 11 and failed == 0
+    assert total == 12 and failed == 0
 
 
 def test_cmd_engine_default():
