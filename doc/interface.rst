@@ -1142,7 +1142,7 @@ testbench must accept both.
        does not. In between the order is free. A modify's flip splits the
        headers the same way into old and new epoch. A command waits until
        every header accepted before its ``CMD_PUSH`` write has been decided,
-       at most the 32 headers that the header queue holds. With the command
+       at most the 8 headers that wait for issue (section 15.1). With the command
        queue otherwise empty and no header waiting, a modify, retire or abort
        marks its group DRAINING or ABORTING within 64 cycles of the
        ``CMD_PUSH`` write response.
@@ -1191,6 +1191,33 @@ after it, so a header that follows closely can be decided before them. A
 correct worker never depends on that order, because it waits for a result
 before it sends the next chunk at the same position.
 
+15.1  Header Decision Lag
+-------------------------
+
+Headers share the op pipeline with spawned ops (receipt acks, releases, sent
+and poison ops), which are issued first, and with background ops. The
+pipeline issues one op every 2 cycles. When it falls behind, ingress holds
+``s_axis_tready`` low on a header beat while 8 accepted headers wait for
+issue, so the lag of a header cannot grow with a long burst of short packets.
+
+The lag of a header is counted from the clock edge at which ``s_axis`` takes
+its header beat to the edge at which its decision is registered. It is 7
+cycles when nothing waits, and at most 104 cycles while every accepted packet
+spawns at most its receipt ack and one release and sent op, ``m_axis`` is not
+held, and no background op waits. The bound is made up of the terms below.
+
+==========================================================  ======
+Term                                                        Cycles
+==========================================================  ======
+8 waiting headers, each with its ack, release and sent op   64
+16 spawned ops already queued (the spawn queue depth)       32
+issue and decision pipeline                                 8
+==========================================================  ======
+
+A backlog of sent ops after ``m_axis`` has been held, or the releases of an
+abort walk, can hold a header longer, because spawned ops are issued first.
+Ingress still admits no ninth waiting header in that case.
+
 
 16  Reset and Initialization
 ============================
@@ -1220,7 +1247,8 @@ opens if ``CTRL.ingress_enable`` is set.
 17  Performance Targets
 =======================
 
-The targets below are measured by the tests at the default build.
+The targets below are measured by the tests at the default build
+(``make test``, modules ``test_traffic`` and ``test_header_lag``).
 
 .. list-table::
    :header-rows: 1
@@ -1242,6 +1270,12 @@ The targets below are measured by the tests at the default build.
        groups
    * - every result bit-exact with the transaction model
      - all traffic, summed in the arrival order of section 6.1
+   * - one-row packets back to back taken at one packet per 4 cycles, and at
+       one packet per ``2 x n`` cycles when that is longer
+     - ``n`` is the number of ops per packet, which is its header plus its
+       share of the receipt acks, releases and sent ops it causes
+   * - header decision lag at most 104 cycles
+     - the one-row traffic above, under the conditions of section 15.1
 
 Groups are isolated from each other only while the quotas of the running
 groups sum to at most ``SLOTS``. A group at full rate holds ``W + 1`` slots,

@@ -32,7 +32,7 @@ BUILDS = {
 
 # The full build carries the performance targets and the 1,024-bit datapath; every other
 # module runs on the small build, where the initialization sweep is short.
-FULL_ONLY = ["test_traffic", "test_review_latency"]
+FULL_ONLY = ["test_traffic", "test_review_latency", "test_header_lag"]
 ALL_MODULES = sorted(path.stem for path in (DV / "tests_top").glob("test_*.py"))
 MODULES = {
     "full": [m for m in FULL_ONLY if m in ALL_MODULES] + ["test_datapath"],

@@ -47,6 +47,7 @@ module sbr_ingress
   localparam int StageDepth = 2;
   localparam int StageCountW = $clog2(StageDepth + 1);
   localparam int CreditW = $clog2(PACKET_CREDITS + 1);
+  localparam int HeaderWaitLimit = HDR_WAIT_LIMIT;
   localparam int AheadW = CreditW + 1;
   localparam int HdrW = $bits(hdr_req_t);
 
@@ -141,6 +142,8 @@ module sbr_ingress
   logic        [  ROW_W-1:0] last_row;
   logic        [CreditW-1:0] credits_used;
   logic                      credit_free;
+  logic                      header_room;
+  logic                      header_open;
   logic                      evt_hold_valid;
   logic                      pay_full;
   logic                      beat_accept;
@@ -154,10 +157,14 @@ module sbr_ingress
   assign credit_free = (credits_used != CreditW'(PACKET_CREDITS));
 
   // A header beat that follows a statically dropped header-only packet waits
-  // one cycle, because that drop left its second event queued.
+  // one cycle, because that drop left its second event queued. A header beat
+  // also waits while HeaderWaitLimit headers wait for op issue, which bounds
+  // its lag when spawned ops hold the op pipeline.
+  assign header_open = enable && credit_free && header_room && !evt_hold_valid;
+
   always_comb begin
     case (state)
-      BEAT_HEADER:  beat_accept = enable && credit_free && !evt_hold_valid && !pay_full;
+      BEAT_HEADER:  beat_accept = header_open && !pay_full;
       BEAT_PAYLOAD: beat_accept = !pay_full;
       default:      beat_accept = 1'b1;
     endcase
@@ -229,7 +236,8 @@ module sbr_ingress
   logic [   HdrW-1:0] hdr_rdata;
   logic [CreditW-1:0] hdr_count;
 
-  assign hdr_pop = hdr_valid && hdr_ready;
+  assign hdr_pop     = hdr_valid && hdr_ready;
+  assign header_room = (hdr_count < CreditW'(HeaderWaitLimit));
 
   sbr_fifo #(
       .WIDTH(HdrW),
@@ -529,6 +537,9 @@ module sbr_ingress
 
   a_hdr_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> !hdr_full);
+
+  a_header_wait_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= CreditW'(HeaderWaitLimit));
 
   a_hdr_fifo_within_credits :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= credits_used);

@@ -1,0 +1,143 @@
+# ============================================================================
+# test_header_lag.py : header decision lag under one-row packet bursts
+# ============================================================================
+
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.triggers import FallingEdge
+
+from sbr_model import arith, regs
+from tb.base import SbrTest
+from tb.bench import TestFailure, cycle_now
+from tb.traffic import make_payload
+
+# Stated lag bound and one-row packet rate
+LAG_BOUND = 104
+ALONE_CYCLES_PER_PACKET = 4
+OP_CYCLES = 2
+
+GROUPS = 16
+CHILDREN = 4
+WINDOW_LOG2 = 2
+
+
+class LagMonitor:
+    """Pairs every header beat taken on s_axis with the next header decision.
+
+    Every header in this test passes the static checks, so each one is issued
+    as an op and decided, in arrival order.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.beats = []
+        self.decisions = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        inside = False
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            # a beat seen here is taken at the next edge; a decision seen here
+            # was registered at the edge before
+            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                if not inside:
+                    self.beats.append(cycle_now() + 1)
+                inside = not int(dut.s_axis_tlast.value)
+            if int(dut.dec_valid.value):
+                self.decisions.append(cycle_now())
+
+    def lags(self, first, last):
+        if len(self.decisions) < last:
+            raise TestFailure(f"{last - len(self.decisions)} header beats never decided")
+        return [self.decisions[k] - self.beats[k] for k in range(first, last)]
+
+
+class HeaderLag(SbrTest):
+    check_events = False
+
+    async def setup(self):
+        self.rng = np.random.default_rng(77)
+        self.window = 1 << WINDOW_LOG2
+        self.row = self.config.beat_bytes
+        for group in range(GROUPS):
+            await self.create(group, children=CHILDREN, window_log2=WINDOW_LOG2,
+                              quota=2 * self.window)
+        self.monitor = LagMonitor(self.dut)
+
+    def burst(self, seqs, children):
+        for seq in seqs:
+            for child in children:
+                for group in range(GROUPS):
+                    payload = make_payload(self.rng, arith.DT_BF16, self.row)
+                    self.send(group, seq, child, payload)
+        return len(seqs) * len(children) * GROUPS
+
+    async def measure(self, label, count, cycles_per_packet):
+        first = len(self.monitor.beats)
+        await self.drained(200)
+        last = first + count
+        if len(self.monitor.beats) != last:
+            raise TestFailure(f"{label}: {len(self.monitor.beats) - first} header beats "
+                              f"seen for {count} packets")
+        lags = self.monitor.lags(first, last)
+        worst = max(lags)
+        span = self.monitor.beats[last - 1] - self.monitor.beats[first]
+        rate = span / (count - 1)
+        self.report(f"{label} worst lag (cycles)", worst)
+        self.report(f"{label} mean lag (cycles)", round(sum(lags) / count, 1))
+        self.report(f"{label} cycles per packet", round(rate, 3))
+        problems = []
+        if worst > LAG_BOUND:
+            problems.append(f"{label}: header lag {worst} cycles above {LAG_BOUND}")
+        if rate > cycles_per_packet:
+            problems.append(f"{label}: {rate:.3f} cycles per packet, slower than "
+                            f"{cycles_per_packet}")
+        return problems
+
+    async def check_drops(self):
+        drops = sum([await self.csr.read32(regs.drop_count(r)) for r in range(1, 19)])
+        self.report("drops", drops)
+        return [f"{drops} drops in a run that should have none"] if drops else []
+
+
+@pyuvm.test()
+class OneRowAlone(HeaderLag):
+    """One-row packets back to back with no spawned op: no chunk completes."""
+
+    async def body(self):
+        await self.setup()
+        count = self.burst(range(self.window), range(CHILDREN - 1))
+        problems = await self.measure("alone", count, ALONE_CYCLES_PER_PACKET)
+        self.burst(range(self.window), [CHILDREN - 1])
+        await self.drained(200)
+        await self.settle()
+        problems += await self.check_drops()
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+
+@pyuvm.test()
+class OneRowWithAcks(HeaderLag):
+    """A second wave of one-row chunks whose receipt acks, releases and sent ops compete."""
+
+    async def body(self):
+        await self.setup()
+        self.burst(range(self.window), range(CHILDREN))
+        await self.drained(200)
+        await self.settle()
+        # Every packet of the second wave spawns the receipt ack of its child in
+        # the held chunk one window back; the last ack of a chunk spawns its
+        # release, and each completed chunk brings one sent op.
+        ops_per_packet = 1 + 1 + 2 / CHILDREN
+        count = self.burst(range(self.window, 2 * self.window), range(CHILDREN))
+        problems = await self.measure("with acks", count,
+                                      max(ALONE_CYCLES_PER_PACKET, OP_CYCLES * ops_per_packet))
+        await self.settle()
+        problems += await self.check_drops()
+        if problems:
+            raise TestFailure("; ".join(problems))
