@@ -942,11 +942,13 @@ runs a MODIFY or RETIRE whose first op is unanswered  waits at the queue head
 The parking buffer has 8 entries shared by all groups, so a long drain does
 not hold up commands to other groups. A parked command keeps its entry until
 it starts, and the group's parked commands start in push order when the
-running one completes. A command that waits at the queue head starts when the
-running command completes, and it neither parks nor completes with BUSY. A
-burst of commands to one group that would each complete at once alone
-therefore completes in push order, each with its own status, however long the
-burst.
+running one completes. A command that waits at the queue head is taken again
+through the table once the first op of the running command has been answered,
+and it starts if that command has completed. The wait is as long as that one
+op, so the queue head never waits for a drain. A burst of commands to one
+group that would each complete at once alone therefore completes in push
+order, each with its own status, and none completes with BUSY however long
+the burst.
 
 Commands to one group complete in push order, with three exceptions:
 
