@@ -921,21 +921,42 @@ disabled timeout can last until an abort.
 ---------------------------------
 
 Commands leave the queue in push order. A group has at most one command
-running. A command for a group that has a command running waits in a parking
-buffer of 8 entries shared by all groups, so it does not hold up commands to
-other groups, and the group's parked commands start in push order when the
-running one completes. Up to 16 commands run at once, each in its own
-context. When no context is free, the queue head waits. The queue head also
-waits while the completion queue has no room for the completion of every
-command that has left the queue and not completed.
+running. Up to 16 commands run at once, each in its own context. When no
+context is free, the queue head waits. The queue head also waits while the
+completion queue has no room for the completion of every command that has
+left the queue and not completed.
+
+A command whose group has a command running is handled as listed below. A
+running MODIFY or RETIRE is draining once its first op has been answered with
+OK, and a running ABORT is draining from the start.
+
+====================================================  =======================
+Group of the command at the queue head                Action
+====================================================  =======================
+has commands parked                                   parks
+runs a draining MODIFY, RETIRE or ABORT               parks
+runs a CREATE or SET_QUOTA                            waits at the queue head
+runs a MODIFY or RETIRE whose first op is unanswered  waits at the queue head
+====================================================  =======================
+
+The parking buffer has 8 entries shared by all groups, so a long drain does
+not hold up commands to other groups. A parked command keeps its entry until
+it starts, and the group's parked commands start in push order when the
+running one completes. A command that waits at the queue head is taken again
+through the table once the first op of the running command has been answered,
+and it starts if that command has completed. The wait is as long as that one
+op, so the queue head never waits for a drain. A burst of commands to one
+group that would each complete at once alone therefore completes in push
+order, each with its own status, and none completes with BUSY however long
+the burst.
 
 Commands to one group complete in push order, with three exceptions:
 
-* An abort does not park. Its group's running and parked commands complete
-  with ABORTED when it starts, and the abort completes after its walks.
-  Commands pushed after the abort park behind it.
-* A command that must park while the parking buffer is full completes at once
-  with BUSY.
+* An abort does not park or wait at the queue head. Its group's running and
+  parked commands complete with ABORTED when it starts, and the abort
+  completes after its walks. Commands pushed after the abort park behind it.
+* A command that must park while all 8 entries of the parking buffer are in
+  use completes at once with BUSY. This is the only case of BUSY.
 * An abort of a group that is already ABORTING completes at once with
   BAD_STATE.
 
@@ -1142,7 +1163,7 @@ testbench must accept both.
        does not. In between the order is free. A modify's flip splits the
        headers the same way into old and new epoch. A command waits until
        every header accepted before its ``CMD_PUSH`` write has been decided,
-       at most the 32 headers that the header queue holds. With the command
+       at most the 8 headers that wait for issue (section 15.1). With the command
        queue otherwise empty and no header waiting, a modify, retire or abort
        marks its group DRAINING or ABORTING within 64 cycles of the
        ``CMD_PUSH`` write response.
@@ -1191,6 +1212,33 @@ after it, so a header that follows closely can be decided before them. A
 correct worker never depends on that order, because it waits for a result
 before it sends the next chunk at the same position.
 
+15.1  Header Decision Lag
+-------------------------
+
+Headers share the op pipeline with spawned ops (receipt acks, releases, sent
+and poison ops), which are issued first, and with background ops. The
+pipeline issues one op every 2 cycles. When it falls behind, ingress holds
+``s_axis_tready`` low on a header beat while 8 accepted headers wait for
+issue, so the lag of a header cannot grow with a long burst of short packets.
+
+The lag of a header is counted from the clock edge at which ``s_axis`` takes
+its header beat to the edge at which its decision is registered. It is 7
+cycles when nothing waits, and at most 104 cycles while every accepted packet
+spawns at most its receipt ack and one release and sent op, ``m_axis`` is not
+held, and no background op waits. The bound is made up of the terms below.
+
+==========================================================  ======
+Term                                                        Cycles
+==========================================================  ======
+8 waiting headers, each with its ack, release and sent op   64
+16 spawned ops already queued (the spawn queue depth)       32
+issue and decision pipeline                                 8
+==========================================================  ======
+
+A backlog of sent ops after ``m_axis`` has been held, or the releases of an
+abort walk, can hold a header longer, because spawned ops are issued first.
+Ingress still admits no ninth waiting header in that case.
+
 
 16  Reset and Initialization
 ============================
@@ -1220,7 +1268,8 @@ opens if ``CTRL.ingress_enable`` is set.
 17  Performance Targets
 =======================
 
-The targets below are measured by the tests at the default build.
+The targets below are measured by the tests at the default build
+(``make test``, modules ``test_traffic`` and ``test_header_lag``).
 
 .. list-table::
    :header-rows: 1
@@ -1242,6 +1291,12 @@ The targets below are measured by the tests at the default build.
        groups
    * - every result bit-exact with the transaction model
      - all traffic, summed in the arrival order of section 6.1
+   * - one-row packets back to back taken at one packet per 4 cycles, and at
+       one packet per ``2 x n`` cycles when that is longer
+     - ``n`` is the number of ops per packet, which is its header plus its
+       share of the receipt acks, releases and sent ops it causes
+   * - header decision lag at most 104 cycles
+     - the one-row traffic above, under the conditions of section 15.1
 
 Groups are isolated from each other only while the quotas of the running
 groups sum to at most ``SLOTS``. A group at full rate holds ``W + 1`` slots,
