@@ -12,6 +12,7 @@ from .config import Config, Timing
 from .packet import Egress, Header, HDR_VERSION, MAX_PAYLOAD
 
 SEQ_MASK = 0xFFFFFFFF
+SEQ_HALF = 1 << 31
 LAP_MASK = 0xF
 CMD_CONTEXTS = 16
 CMD_PARK_DEPTH = 8
@@ -105,6 +106,8 @@ class Group:
     last_push: object = None
     # cycles of this group's recent releases, whose used-count decrement may lag
     releases: deque = field(default_factory=deque)
+    # newest chunk allocated since the create or the last flip, None when invalid
+    newest: int = None
 
 
 @dataclass(eq=False)
@@ -115,6 +118,8 @@ class Expected:
     optional: bool = False
     since: int = 0
     matched: bool = False
+    # a notification the model holds as dropped, kept in case the queue had room
+    dropped: bool = False
 
 
 @dataclass(eq=False)
@@ -184,6 +189,12 @@ class Engine:
         self.expected = []
         self.counters = RangeCounter()
         self.events = []
+        # event records that the engine may or may not have written
+        self.maybe_events = []
+        # NOTIFY_DROPPED records as (group, seq, mcast, dest), certain ones only
+        self.notify_records = []
+        # notification drops decided while the queue was full: (cycle, entry, record)
+        self.notify_full = deque()
         self.commands = deque()
         self.contexts = 0
         self.park_count = 0
@@ -272,20 +283,56 @@ class Engine:
         self._expect(packet, slot, new_result=True)
 
     def _waiting(self, kinds):
-        return [e for e in self.expected if not e.matched and e.packet.kind in kinds]
+        return [e for e in self.expected
+                if not e.matched and not e.dropped and e.packet.kind in kinds]
 
-    def _queue_notice(self, packet):
-        """Notification class packet through the bounded notification queue."""
+    def _queue_notice(self, packet, expiry=False):
+        """Notification class packet through the bounded notification queue.
+
+        An entry counts against the queue until its beat has left m_axis, so a request
+        that finds 32 entries waiting is dropped. The drop is only certain when no expiry
+        can have moved a request across this one.
+        """
         waiting = self._waiting(NOTIFY_KINDS)
+        certain = [e for e in waiting if not e.optional]
         if len(waiting) < NOTIFY_QUEUE_DEPTH:
             self._expect(packet)
             return
-        self._expect(packet, optional=True)
-        self._count("notify_drops", certain=False)
+        h = packet.header
+        record = (regs.EV_NOTIFY_DROPPED, h.group, h.seq)
+        exact = (len(certain) >= NOTIFY_QUEUE_DEPTH and not expiry
+                 and not self._expiring(lambda s: True))
+        if not exact:
+            self._expect(packet, optional=True)
+            self._count("notify_drops", certain=False)
+            self.maybe_events.append(record)
+            return
+        self._count("notify_drops")
+        self.events.append(record)
+        self.notify_records.append((h.group, h.seq, packet.mcast, packet.dest))
+        entry = self._expect(packet, optional=True)
+        entry.dropped = True
+        self.notify_full.append((self.now, entry, record))
 
-    def _predict_notify(self, slot, reason):
+    def _notice_left(self):
+        """A notification beat left; recent drops may have found room in the engine."""
+        while self.notify_full and self.now - self.notify_full[0][0] > self.timing.decision_lag:
+            _when, entry, _record = self.notify_full.popleft()
+            if not entry.matched and entry in self.expected:
+                self.expected.remove(entry)
+        for _when, entry, record in self.notify_full:
+            self.counters.low["notify_drops"] -= 1
+            self.events.remove(record)
+            self.maybe_events.append(record)
+            self.notify_records = [r for r in self.notify_records
+                                   if (r[0], r[1]) != (record[1], record[2])]
+            entry.dropped = False
+        self.notify_full.clear()
+
+    def _predict_notify(self, slot, reason, expiry=False):
         header = self._chunk_header(slot, notify=1, status=reason, child=0)
-        self._queue_notice(Egress(header, 1, slot.cfg.mcast_group, 0, b"", kind="notify"))
+        self._queue_notice(Egress(header, 1, slot.cfg.mcast_group, 0, b"", kind="notify"),
+                          expiry)
 
     def _copy_request(self, slot, port, child, resend, optional=False):
         """Copy or re-send through the bounded copy queue."""
@@ -355,15 +402,19 @@ class Engine:
     def _expire(self, slot):
         slot.deadline = None
         if slot.state in (S_ACCUM, S_WAIT_PARENT):
-            self._abort_chunk(slot, regs.NT_TIMEOUT, regs.EV_TIMEOUT)
+            self._abort_chunk(slot, regs.NT_TIMEOUT, regs.EV_TIMEOUT, expiry=True)
         elif slot.state == S_HOLD:
             self._event(regs.EV_EXPIRED, slot.group, slot.seq)
             self._release(slot, regs.NT_EXPIRED)
 
     def _match(self, seen):
         for entry in self.expected:
-            if not entry.matched and entry.packet.same(seen):
+            if not entry.matched and not entry.dropped and entry.packet.same(seen):
                 return entry
+        for entry in self.expected:
+            if entry.dropped and entry.packet.same(seen):
+                raise ModelError(f"{seen.describe()} left although 32 notifications were "
+                                 "waiting when it was requested")
         return None
 
     def _expiring(self, predicate):
@@ -380,6 +431,8 @@ class Engine:
         self.next_slot += 1
         self.owned.add(slot)
         group.used += 1
+        if group.newest is None or 0 < ((h.seq - group.newest) & SEQ_MASK) < SEQ_HALF:
+            group.newest = h.seq
         group.map[pos][copy] = MapCopy(OWNED, slot, lap)
         self._arm(slot, cfg.acc_timeout)
         return slot
@@ -407,11 +460,11 @@ class Engine:
         if group.used == 0 and group.state in (G_DRAINING, G_ABORTING):
             group.drained_at = self.now
 
-    def _abort_chunk(self, slot, reason, event):
+    def _abort_chunk(self, slot, reason, event, expiry=False):
         """Timeout, poison or framing: notification and a release with the reason as mark."""
         if slot.state == S_RELEASED:
             return
-        self._predict_notify(slot, reason)
+        self._predict_notify(slot, reason, expiry)
         self._event(event, slot.group, slot.seq)
         self._release(slot, reason)
 
@@ -557,8 +610,8 @@ class Engine:
         ack_slot = None
         if not h.result:
             other = group.map[pos][1 - copy]
-            previous = self.lap_of((h.seq - cfg.window) & SEQ_MASK, cfg.window_log2)
-            if other.state == OWNED and other.lap == previous:
+            previous = (h.seq - cfg.window) & SEQ_MASK
+            if other.state == OWNED and other.slot.seq == previous:
                 ack_slot = other.slot
 
         # window map
@@ -571,7 +624,15 @@ class Engine:
             # the release op may still be behind this header
             raise Ambiguous(f"g{group.number} s{h.seq}: header right after its chunk was "
                             "released")
-        if own.state == OWNED and distance == 0:
+        if self._too_old(group, h.seq):
+            # age window first, whatever the lap
+            reason = regs.RESULT_UNEXPECTED if h.result else regs.STALE_CHUNK
+            late_mark = 0 if h.result else regs.NT_STALE
+        elif own.state == OWNED and distance == 0 and own.slot.seq != h.seq:
+            # same lap, another chunk: the slot holds the full sequence
+            reason = regs.RESULT_UNEXPECTED if h.result else regs.STALE_CHUNK
+            late_mark = 0 if h.result else regs.NT_STALE
+        elif own.state == OWNED and distance == 0:
             slot = own.slot
         elif h.result:
             reason = regs.RESULT_UNEXPECTED
@@ -609,6 +670,13 @@ class Engine:
         if ack_slot is not None:
             self._ack(ack_slot, h.child)
         return outcome
+
+    def _too_old(self, group, seq):
+        """Chunk 2W or more below the group's newest allocated chunk."""
+        if group.newest is None:
+            return False
+        age = (group.newest - seq) & SEQ_MASK
+        return 2 * group.cfg.window <= age < SEQ_HALF
 
     def _allocation_check(self, group):
         if group.state == G_DRAINING:
@@ -695,6 +763,10 @@ class Engine:
         elif action == "resend":
             self._resend(slot)
         elif action == "result":
+            # a re-send whose rows were not all read yet is discarded without a count
+            for entry in self.expected:
+                if entry.slot is slot and not entry.matched and entry.packet.kind == "resend":
+                    entry.optional = True
             slot.words = arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload))
             slot.corrupt.clear()
             self._write_rows(slot)
@@ -786,6 +858,8 @@ class Engine:
         entry.matched = True
         self.expected.remove(entry)
         self._count("packets_out")
+        if entry.packet.kind in NOTIFY_KINDS:
+            self._notice_left()
         if entry.new_result and entry.slot is not None:
             self._sent(entry.slot)
         return entry
@@ -896,6 +970,7 @@ class Engine:
                 group.quota = cfg.quota
                 group.used = 0
                 group.map = self._empty_map()
+                group.newest = None
                 self.counters.clear(lambda key: isinstance(key, tuple) and key[0] == "group"
                                     and key[1] == group.number)
                 self._complete(pending, regs.ST_OK)
@@ -977,6 +1052,7 @@ class Engine:
             group.cfg = None
         group.pending_cfg = None
         group.map = self._empty_map()
+        group.newest = None
         group.running = None
         group.drained_at = None
         self.contexts -= 1

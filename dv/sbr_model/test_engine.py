@@ -571,3 +571,172 @@ def test_retransmission_next_to_the_result_allows_either_outcome():
     assert len(bench.engine.expected) == 1 and bench.engine.expected[0].optional
     assert bench.engine.counters.bounds(("drop", regs.DUPLICATE)) == (0, 1)
     assert bench.engine.counters.bounds(("drop", regs.RETRANSMIT_ANSWERED)) == (0, 1)
+
+
+# ----------------------------------------------------------------------------
+# Chunk identity
+# ----------------------------------------------------------------------------
+
+def run_chunks(bench, group, first, last, children=2):
+    """Chunks first to last-1 complete and are proved received, one at a time."""
+    p = bf16_payload([1.0])
+    for seq in range(first, last):
+        for child in range(children):
+            assert bench.send(group, seq, child, p).reason == 0
+        bench.drain()
+
+
+@pytest.mark.parametrize("window_log2", [0, 1])
+def test_sixteen_laps_late_at_accumulating_copy_is_stale(window_log2):
+    window = 1 << window_log2
+    bench = Bench(SMALL)
+    bench.create(4, children=2, window_log2=window_log2, quota=2 * window)
+    run_chunks(bench, 4, 0, 32 * window)
+    current = 32 * window
+    old = current - 32 * window
+    real = bf16_payload([2.0])
+    assert bench.send(4, current, 0, bf16_payload([1.0])).reason == 0
+    # the same lap of the same copy, 32W chunks older
+    assert bench.send(4, old, 1, bf16_payload([100.0]), port=51).reason == regs.STALE_CHUNK
+    assert bench.send(4, current, 1, real).completed
+    late, result = sorted(bench.drain(), key=lambda p: p.header.result)
+    assert (late.header.status, late.header.seq, late.dest, late.mcast) == \
+        (regs.NT_STALE, old, 51, 0)
+    assert np.all(bf16_values(result.payload) == 3.0)
+
+
+def test_sixteen_and_twentythree_laps_late_at_released_copy():
+    bench = Bench(SMALL)
+    bench.create(5, children=2, window_log2=0, quota=2)
+    run_chunks(bench, 5, 0, 47)
+    # chunk 45 is released, chunk 46 held; chunk 47 goes to the released copy
+    bench.step(200)
+    for lag in (32, 46):
+        outcome = bench.send(5, 47 - lag, 0, bf16_payload([9.0]), port=60 + lag)
+        assert outcome.reason == regs.STALE_CHUNK
+    notices = bench.drain()
+    assert [(n.header.seq, n.header.status, n.dest) for n in notices] == \
+        [(15, regs.NT_STALE, 92), (1, regs.NT_STALE, 106)]
+    assert bench.engine.groups[5].used == 1
+    assert bench.send(5, 47, 0, bf16_payload([1.0])).reason == 0
+    assert bench.send(5, 47, 1, bf16_payload([1.0])).completed
+
+
+def test_result_for_another_chunk_of_the_lap_is_unexpected():
+    bench = Bench(SMALL)
+    bench.create(6, children=1, is_root=0, parent_port=9, window_log2=0, quota=2,
+                 resend_interval=0)
+    p = bf16_payload([1.0])
+    for seq in range(34):
+        assert bench.send(6, seq, 0, p).completed
+        bench.drain()
+        assert bench.send(6, seq, 0, p, port=9, result=1).reason == 0
+        bench.drain()
+    assert bench.send(6, 34, 0, p).completed
+    bench.drain()
+    # chunk 34 waits for its parent; a result for chunk 2 names the same lap and copy
+    assert bench.send(6, 2, 0, p, port=9, result=1).reason == regs.RESULT_UNEXPECTED
+    assert bench.send(6, 34, 0, p, port=9, result=1).reason == 0
+
+
+def test_receipt_needs_the_exact_sequence():
+    bench = Bench(SMALL)
+    bench.create(7, children=2, window_log2=1, quota=4)
+    p = bf16_payload([1.0])
+    bench.send(7, 0, 0, p)
+    bench.send(7, 0, 1, p)
+    bench.drain()
+    held = bench.engine.groups[7].map[0][0].slot
+    # chunk 66 follows chunk 64, which has the lap of chunk 0
+    assert bench.send(7, 66, 0, p).reason == 0
+    assert held.bitmap == 0b11
+    # chunk 2 is stale now but still proves receipt of chunk 0
+    assert bench.send(7, 2, 1, p, port=40).reason == regs.STALE_CHUNK
+    assert held.bitmap == 0b01
+    (late,) = bench.drain()
+    assert (late.header.status, late.dest) == (regs.NT_STALE, 40)
+
+
+def test_newest_chunk_cleared_by_flip():
+    bench = Bench(SMALL)
+    bench.create(8, children=1, window_log2=0, quota=2, acc_timeout=0)
+    run_chunks(bench, 8, 100, 110, children=1)
+    assert bench.engine.groups[8].newest == 109
+    bench.send(8, 110, 0, bf16_payload([1.0]))
+    bench.drain()
+    modify = bench.command(regs.CMD_MODIFY, 8, epoch=1, children=1, window_log2=0, quota=2)
+    bench.step(100)
+    bench.send(8, 111, 0, bf16_payload([1.0]))
+    bench.settle(modify)
+    assert bench.engine.groups[8].newest is None
+    # any chunk opens the new epoch, including one far below the old newest chunk
+    assert bench.send(8, 3, 0, bf16_payload([1.0]), epoch=1).completed
+    bench.drain()
+
+
+def test_resend_discarded_once_parent_result_taken():
+    bench = Bench(SMALL)
+    bench.create(9, children=2, is_root=0, parent_port=9, up_child=3, window_log2=0,
+                 resend_interval=0)
+    p = bf16_payload([2.0] * 8)
+    bench.send(9, 0, 0, p)
+    bench.send(9, 0, 1, p)
+    (up,) = bench.drain()
+    bench.step(200)
+    assert bench.send(9, 0, 1, p, retransmit=1).reason == regs.RETRANSMIT_ANSWERED
+    resend = bench.engine.outstanding()[0]
+    assert resend.packet.kind == "resend"
+    down = bf16_payload([7.0] * 8)
+    assert bench.send(9, 0, 0, down, port=9, result=1).reason == 0
+    assert resend.optional
+    (result,) = bench.drain()
+    assert result.payload == down and result.header.result == 1
+    # a re-send read before the result still carries the partial alone
+    assert bench.engine._match(resend.packet) is resend
+
+
+def test_notification_queue_keeps_32_and_records_the_rest():
+    bench = Bench(SMALL)
+    bench.create(10, children=2, window_log2=0, quota=2, acc_timeout=1)
+    p = bf16_payload([1.0])
+    bench.send(10, 0, 0, p)
+    bench.step(256 + 64 + 64 + 32 + 100)
+    bench.engine.advance(bench.now)
+    # the TIMEOUT notification waits, and 40 late ones follow it
+    for index in range(40):
+        assert bench.send(10, 0, 1, p, port=100 + index, gap=4).reason == regs.STALE_CHUNK
+    assert bench.engine.counters.bounds("notify_drops") == (9, 9)
+    assert bench.engine.notify_records == [(10, 0, 0, 100 + i) for i in range(31, 40)]
+    dropped = [e for e in bench.engine.events if e[0] == regs.EV_NOTIFY_DROPPED]
+    assert dropped == [(regs.EV_NOTIFY_DROPPED, 10, 0)] * 9
+    bench.step(500)
+    out = bench.drain()
+    assert len(out) == 32
+    assert [n.dest for n in out[1:]] == [100 + i for i in range(31)]
+    assert bench.engine.counters.bounds("notify_drops") == (9, 9)
+
+
+def test_notification_drop_next_to_a_departure_is_uncertain():
+    bench = Bench(SMALL)
+    bench.create(11, children=2, window_log2=0, quota=2, acc_timeout=1)
+    p = bf16_payload([1.0])
+    bench.send(11, 0, 0, p)
+    bench.step(256 + 64 + 64 + 32 + 100)
+    bench.engine.advance(bench.now)
+    for index in range(32):
+        bench.send(11, 0, 1, p, port=100 + index, gap=4)
+    first = bench.engine.outstanding()[0]
+    bench.engine.egress(bench.step(10), first.packet)
+    assert bench.engine.counters.bounds("notify_drops") == (0, 1)
+    assert bench.engine.notify_records == []
+
+
+def test_command_burst_to_one_group_completes_in_order():
+    bench = Bench(SMALL)
+    bench.create(12, children=2)
+    burst = [bench.command(regs.CMD_SET_QUOTA, 12, quota=2 + i) for i in range(5)]
+    burst.append(bench.command(regs.CMD_CREATE, 12, children=2))
+    assert [p.status for p in burst] == [regs.ST_OK] * 5 + [regs.ST_BAD_STATE]
+    for pending in burst:
+        bench.settle(pending)
+    assert bench.engine.groups[12].quota == 6

@@ -348,10 +348,12 @@ class SbrTest(uvm_test):
         expected = Counter(self.model.events)
         records = await self.csr.events()
         seen = Counter((code, group, seq) for code, group, seq, _slot in records)
-        if len(self.model.events) > 32:
-            if len(records) != 32:
+        maybe = Counter(self.model.maybe_events)
+        if len(self.model.events) + len(self.model.maybe_events) > 32:
+            if len(records) != 32 and len(self.model.events) >= 32:
                 return [f"event queue holds {len(records)} records, model overflowed"]
             return []
-        if seen != expected:
-            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"]
+        if expected - seen or seen - expected - maybe:
+            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"
+                    f" and perhaps {sorted(maybe.items())}"]
         return []
