@@ -695,14 +695,20 @@ def test_resend_discarded_once_parent_result_taken():
     assert bench.engine._match(resend.packet) is resend
 
 
-def test_notification_queue_keeps_32_and_records_the_rest():
+def expired_chunk(group):
+    """Chunk 0 of a two-child group times out; its TIMEOUT notification waits."""
     bench = Bench(SMALL)
-    bench.create(10, children=2, window_log2=0, quota=2, acc_timeout=1)
+    bench.create(group, children=2, window_log2=0, quota=2, acc_timeout=1)
     p = bf16_payload([1.0])
-    bench.send(10, 0, 0, p)
+    bench.send(group, 0, 0, p)
     bench.step(256 + 64 + 64 + 32 + 100)
     bench.engine.advance(bench.now)
-    # the TIMEOUT notification waits, and 40 late ones follow it
+    return bench, p
+
+
+def test_notification_queue_keeps_32_and_records_the_rest():
+    bench, p = expired_chunk(10)
+    # 40 late notifications follow the TIMEOUT one
     for index in range(40):
         assert bench.send(10, 0, 1, p, port=100 + index, gap=4).reason == regs.STALE_CHUNK
     assert bench.engine.counters.bounds("notify_drops") == (9, 9)
@@ -717,12 +723,7 @@ def test_notification_queue_keeps_32_and_records_the_rest():
 
 
 def test_notification_drop_next_to_a_departure_is_uncertain():
-    bench = Bench(SMALL)
-    bench.create(11, children=2, window_log2=0, quota=2, acc_timeout=1)
-    p = bf16_payload([1.0])
-    bench.send(11, 0, 0, p)
-    bench.step(256 + 64 + 64 + 32 + 100)
-    bench.engine.advance(bench.now)
+    bench, p = expired_chunk(11)
     for index in range(32):
         bench.send(11, 0, 1, p, port=100 + index, gap=4)
     first = bench.engine.outstanding()[0]
