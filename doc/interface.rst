@@ -379,7 +379,7 @@ unicast copy       a contribution from child *c* finds its slot in HOLD before
                    *c* has proved receipt
 notification       a chunk is aborted by a timeout, a poison or a framing error
 late notification  a contribution finds its chunk released with an abort or
-                   expiry mark (section 8.6)
+                   expiry mark (section 8.6), or is stale (section 8.1)
 copy error         a word of a unicast copy is read with an uncorrectable error
 =================  ============================================================
 
@@ -395,7 +395,8 @@ Code  Reason     Cause
 3     FRAMING    framing error in an accepted packet of the chunk
 4     EXPIRED    HOLD deadline passed before every child proved receipt
 5     ECC_COPY   uncorrectable ECC error while reading a unicast copy
-6     STALE      contribution of a lap older than the one its map copy holds
+6     STALE      contribution of a chunk outside the age window, older than the
+                 chunk at its map copy, or of another chunk in the same lap
 ====  =========  ===============================================================
 
 Codes 4, 5 and 6 appear only in unicast notifications.
@@ -452,16 +453,37 @@ taken modulo 2^32:
 Each position has two copies, so chunks *S* and ``S + W`` never share a copy,
 and chunks *S* and ``S + 2W`` use the same copy in consecutive laps. A copy is
 UNUSED, OWNED (slot and lap) or RELEASED (lap and mark). After reset, after a
-create and after an epoch flip every copy of the group is UNUSED.
+create and after an epoch flip every copy of the group is UNUSED. An owned
+slot holds the full 32-bit sequence of its chunk.
 
-The outcome of a header at its own copy is given below, where ``d = (L - Ls)
-mod 16`` and ``Ls`` is the lap stored in the copy.
+Each group also keeps its newest chunk *N*. This is the newest sequence, in
+serial-number order, for which a slot was allocated since the group's create
+or its last epoch flip. *N* is invalid after reset, a create and a flip, and
+the first allocation makes it valid. Chunk *S* is older than *N* when
+``(N - S) mod 2^32`` lies in ``[1, 2^31)``.
+
+Before its copy is consulted, a header is checked against the age window.
+While *N* is valid, a header of chunk *S* with ``(N - S) mod 2^32`` in
+``[2W, 2^31)`` is stale whatever its lap. A contribution is then dropped as
+STALE_CHUNK and answered with a STALE late notification, and a parent's
+result is dropped as RESULT_UNEXPECTED. No correct child sends such a chunk,
+because a child sends ``S + W`` only after it has received the result of *S*,
+so every chunk a child still sends is less than ``2W`` below the newest one
+allocated.
+
+A header inside the age window then meets its own copy as listed below, where
+``d = (L - Ls) mod 16`` and ``Ls`` is the lap stored in the copy. At an OWNED
+copy with ``d = 0`` the header's sequence is compared with the slot's before
+the slot state decides, so a header of another chunk never reaches the slot.
 
 =========  ========  ========================================  ===================
 Copy       d         Contribution (R clear)                    Parent's result
 =========  ========  ========================================  ===================
 UNUSED     any       allocate                                  RESULT_UNEXPECTED
-OWNED      0         slot state decides (section 8.2)          slot state decides
+OWNED      0, same   slot state decides (section 8.2)          slot state decides
+           sequence
+OWNED      0, other  STALE_CHUNK, and a STALE late             RESULT_UNEXPECTED
+           sequence  notification
 OWNED      1 to 7    NO_SLOT (previous chunk still held)       RESULT_UNEXPECTED
 OWNED      8 to 15   STALE_CHUNK, and a STALE late             RESULT_UNEXPECTED
                      notification
@@ -481,8 +503,9 @@ after its copy had moved on learns that it can go on.
 An allocation is refused with DRAINING when the group is DRAINING, and with
 NO_SLOT when the used count has reached the quota or no slot is free. A
 successful allocation takes a free slot, makes the copy OWNED with the slot
-and lap, increments the used count, and puts the slot in ACCUM with the
-contribution's child recorded.
+and lap, stores the chunk's sequence in the slot, increments the used count,
+and puts the slot in ACCUM with the contribution's child recorded. It also
+makes *S* the group's newest chunk unless *N* is valid and newer.
 
 8.2  Slot States
 ----------------
@@ -535,8 +558,9 @@ The T flag of an incoming header changes no decision. It is only counted.
 ------------------------
 
 A contribution for chunk *S* from child *c* proves receipt of chunk ``S - W``
-when the other copy at its position is OWNED with the lap of ``S - W``. It
-then clears *c*'s bit in that slot if the slot is in COMPLETING or HOLD, and
+when the other copy at its position is OWNED and its slot holds exactly the
+sequence ``S - W``. A slot of the same lap that holds another chunk is left
+alone. The receipt then clears *c*'s bit in that slot if the slot is in COMPLETING or HOLD, and
 has no effect in any other state. This happens also when the contribution
 itself is dropped by a check after check 10 of section 9.2, so a
 contribution dropped as NO_SLOT, DRAINING, DUPLICATE, STALE_CHUNK, MISMATCH
@@ -573,7 +597,11 @@ cycles after it always does. An interval of 0 allows a re-send on every
 retransmission.
 
 Copies and re-sends go through the copy queue (section 11). Neither spawns a
-"sent" op nor changes the slot's state or deadline.
+"sent" op nor changes the slot's state or deadline. An upward re-send is
+discarded without a count when its slot has accepted the parent's result
+before the re-send's last row is read, because the result overwrites the rows
+that the re-send would carry. A packet never leaves with rows of two
+different sums.
 
 8.5  Timeouts
 -------------
@@ -635,6 +663,13 @@ released, and a completion row that arrives after a release never makes the
 slot's result pending. A result, copy or re-send whose slot is released before
 its last row has been read is discarded without a count.
 
+A copy or re-send request also carries the group and the chunk sequence of its
+chunk. When the result builder reads the slot, the request is discarded without
+a count unless its group, sequence and generation all equal those of the
+slot's current chunk. The comparison is made after the last row has been read,
+so a request never reads another chunk however long it waited, including past
+a wrap of the generation.
+
 
 9  Header Decisions and Drops
 =============================
@@ -663,7 +698,8 @@ Code  Name                 Cause                                                
 11    DRAINING             allocation refused because the group is draining             GRP_DROPS
 12    GROUP_ABORTING       group ABORTING                                               GRP_DROPS
 13    DUPLICATE            child already seen (section 8.2)                             GRP_DROPS
-14    STALE_CHUNK          chunk released or of an older lap                            GRP_DROPS
+14    STALE_CHUNK          chunk released, outside the age window, or not the chunk     GRP_DROPS
+                           held at its copy
 15    RESULT_AT_ROOT       R set at a root group                                        GRP_DROPS
 16    RESULT_UNEXPECTED    R set and the chunk's slot is not in WAIT_PARENT             GRP_DROPS
 17    MISMATCH             opcode, dtype or length differs from the chunk's             GRP_DROPS
@@ -695,8 +731,9 @@ gives the reason.
 9.  epoch (STALE_EPOCH)
 10. child, for contributions only (BAD_CHILD)
 11. R at a root group (RESULT_AT_ROOT)
-12. window map (section 8.1): NO_SLOT, DRAINING, STALE_CHUNK or
-    RESULT_UNEXPECTED
+12. window map (section 8.1): the age window first, then the copy state and
+    the sequence held in the slot (NO_SLOT, DRAINING, STALE_CHUNK or
+    RESULT_UNEXPECTED)
 13. chunk match (MISMATCH)
 14. slot state (section 8.2): DUPLICATE, RETRANSMIT_ANSWERED, STALE_CHUNK or
     RESULT_UNEXPECTED
@@ -793,7 +830,9 @@ waiting may send up to its weight in packets in turn, in the order results,
 copies, notifications, and a class with nothing waiting is skipped. The
 weights are in ``WRR_WEIGHTS``, and a weight of 0 counts as 1.
 
-Within the results class the order of different slots is free. Copies and
+Within the results class the order of different slots is free, but a slot
+whose result is pending is picked before more than ``SLOTS - 1`` other new
+results are picked, which is one rotation of the rotating pick. Copies and
 notifications leave in the order of their requests. A pending new result is
 one bit per slot, so it can never be lost or overflow. Copy requests wait in
 a 16-entry copy queue that holds at most two entries per group. A request
@@ -802,7 +841,12 @@ count. A request that finds the queue full or its group at two entries is
 dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED event.
 Notifications wait in a 32-entry queue, and a notification that finds it full
 is dropped, counted in ``NOTIFY_DROPS`` and recorded as a NOTIFY_DROPPED
-event.
+event. A notification counts against the queue from its request until the
+beat of its packet has been accepted on ``m_axis``, including while that beat
+is offered on a held ``m_axis``. With ``m_axis`` held and no notification
+outstanding, the first 32 notifications requested are kept and leave in
+request order when ``m_axis`` resumes. Every later one is dropped, counted and
+recorded until a notification beat leaves ``m_axis``.
 
 ``s_axis_tready`` never depends on ``m_axis_tready``. When egress is held,
 results stay pending in their slots, new contributions that need a slot are
@@ -935,7 +979,12 @@ Commands to one group complete in push order, with three exceptions:
   with ABORTED when it starts, and the abort completes after its walks.
   Commands pushed after the abort park behind it.
 * A command that must park while the parking buffer is full completes at once
-  with BUSY.
+  with BUSY. Only a command that waits behind an earlier command or a drain of
+  its group can complete BUSY, and only when the parking buffer is full. A
+  command that would complete at once alone (a set quota, or any command
+  with a bad status) is never answered BUSY merely because an earlier command
+  to the same group is still in flight while the parking buffer has room. It
+  waits and completes in push order with its own status.
 * An abort of a group that is already ABORTING completes at once with
   BAD_STATE.
 
@@ -1142,6 +1191,10 @@ testbench must accept both.
      - The packet is sent whole if its last row was read before the release
        executed, and discarded otherwise. A mixed or partial packet never
        leaves.
+   * - an upward re-send and the parent's result on one slot
+     - The re-send is sent with the partial if its last row was read before
+       the result was accepted, and discarded without a count otherwise. The
+       downward result always carries the parent's values.
    * - a parent's result and a WAIT_PARENT expiry
      - The first op decides. If the result is first the chunk completes. If
        the expiry is first the chunk is aborted and the result is dropped as
@@ -1234,11 +1287,15 @@ and up to ``2W`` while its workers are skewed.
 
 * The generation is 8 bits and changes twice per reuse of a slot. A packet
   paused mid-stream while its slot is released and reallocated 128 times could
-  pass the generation check and add its remaining rows to another chunk.
-* The lap is 4 bits, so a contribution is judged correctly only while its
-  chunk is at most 8 laps (``16 W`` chunks) older than the chunk at its
-  copy. An older one can be refused as NO_SLOT, open a slot for its old chunk,
-  or be accumulated into the current chunk.
+  pass the generation check and add its remaining rows to another chunk. Copy
+  and re-send requests are not exposed, because they are also checked by group
+  and sequence (section 8.7).
+* The lap is 4 bits. Older chunks are judged by the age window and the
+  sequence held in the slot, so the lap only has to order chunks no more than
+  8 laps (``16 W`` chunks) ahead of the group's newest chunk. A correct child
+  is never more than ``W`` chunks ahead of it. A contribution further ahead
+  can allocate a slot and move the newest chunk forward, after which the
+  group's own chunks are dropped as STALE_CHUNK until its next epoch.
 * A chunk that was aborted cannot be reopened in the same epoch.
 * Notifications go down only. A parent is not told that an inner engine has
   aborted a chunk and ends that chunk by its own timeout.
