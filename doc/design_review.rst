@@ -8,7 +8,9 @@ below lists every fault found, with its failing case, its severity, the fix
 now in the design and the test or run that covers it. Top-level tests are
 named by module and test under ``dv/tests_top``, and unit testbenches are in
 ``dv/unit``. Rows DR-1 to DR-15 come
-from the first review and rows R2-1 to R2-6 from the second.
+from the first review, rows R2-1 to R2-6 from the second, and rows R3-1 to
+R3-9 from the review of chunk identity and of the questions the
+specification had left open.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +214,81 @@ from the first review and rows R2-1 to R2-6 from the second.
      - high
      - Three packet buffers in the result builder.
      - ``test_review_latency`` LastChildLatency
+   * - R3-1
+     - A child's contribution 16 laps (``32 W`` chunks) late reached the copy
+       of the current chunk in ACCUM with the same 4-bit lap. It was
+       accumulated into the current chunk, the child's real contribution was
+       then dropped as a duplicate, and the result held the wrong data.
+     - high
+     - Every owned slot holds the full 32-bit sequence of its chunk, and a
+       header at an OWNED copy with the same lap is compared with it. Another
+       chunk is dropped as STALE_CHUNK with a STALE late notification, or as
+       RESULT_UNEXPECTED for a parent's result. A receipt clears a bit only in
+       the slot that holds exactly ``S - W``.
+     - ``test_identity`` SixteenLapsLateWhileAccumulating
+   * - R3-2
+     - At a RELEASED copy, a contribution 16 laps late looked one lap newer
+       than the released chunk and allocated a slot for its old chunk. The
+       real chunk then met that slot and was mixed with the old data.
+     - high
+     - Each group keeps its newest allocated chunk *N*. A header ``2W`` or
+       more below *N* is stale whatever its lap, and this check comes first
+       in the window map.
+     - ``test_identity`` LapsLateAtReleasedCopy
+   * - R3-3
+     - At an inner group, a retransmission in WAIT_PARENT requested a re-send
+       while the parent's result arrived and overwrote the slot. The re-send
+       read some rows before the overwrite and some after, so one packet
+       carried rows of two different sums.
+     - medium
+     - A re-send is discarded without a count when its slot has accepted the
+       parent's result before the re-send's last row is read.
+     - ``test_identity`` ResendAgainstParentResult
+   * - R3-4
+     - A copy request waited behind held egress while its slot was released
+       and reused 128 times, so the 8-bit generation matched again and the
+       copy could carry another chunk's data under the original header.
+     - medium
+     - Copy and re-send requests carry the group, sequence and generation of
+       their chunk, and the builder discards a request unless all three match
+       the slot after the last row is read.
+     - ``test_identity`` CopyHeldAcrossGenerationWrap
+   * - R3-5
+     - A burst of set-quota commands to one group, each of which completes at
+       once alone, could complete BUSY because the previous one was still in
+       flight, although the parking buffer had room.
+     - medium
+     - A command completes BUSY only when it must wait behind an earlier
+       command or a drain of its group and the parking buffer is full.
+       Otherwise it waits and completes in push order with its own status.
+     - ``test_identity`` CommandBurstOneGroup
+   * - R3-6
+     - With ``m_axis`` held, the notification already offered on the port no
+       longer counted against the 32-entry queue, so 33 notifications were
+       kept and the count of drops could not be predicted.
+     - low
+     - A notification counts against the queue until its beat has been
+       accepted on ``m_axis``, so exactly the first 32 are kept.
+     - ``test_identity`` NotifyQueueExact
+   * - R3-7
+     - The egress weights applied only among packets already built. With
+       every class backlogged, the result builder's choice decided the mix at
+       ``m_axis``, and the stated shares could not be seen at the port.
+     - medium
+     - The weighted round robin decides the class of each next packet where
+       the choice is made, including what the builder reads next.
+     - ``test_identity`` EgressWeightShares
+   * - R3-8
+     - A slot with a pending result had no stated bound on how many other new
+       results could be picked before it.
+     - low
+     - The rotating pick serves a pending slot before more than
+       ``SLOTS - 1`` other new results, asserted in ``sbr_result_pick``.
+     - assertion in ``sbr_result_pick``
+   * - R3-9
+     - A NOTIFY_DROPPED record held slot 0 and no destination, so software
+       could not tell which worker or group missed a notification.
+     - low
+     - The record holds the group, the chunk sequence and the destination
+       (port or multicast group) of the lost notification.
+     - ``test_identity`` NotifyDroppedRecordFields
