@@ -979,17 +979,18 @@ Commands to one group complete in push order, with three exceptions:
   with ABORTED when it starts, and the abort completes after its walks.
   Commands pushed after the abort park behind it.
 * A command that must park while the parking buffer is full completes at once
-  with BUSY. Only a command that waits behind an earlier command or a drain of
-  its group can complete BUSY, and only when the parking buffer is full. A
-  command that would complete at once alone (a set quota, or any command
-  with a bad status) is never answered BUSY merely because an earlier command
-  to the same group is still in flight while the parking buffer has room. It
-  waits and completes in push order with its own status.
+  with BUSY.
 * An abort of a group that is already ABORTING completes at once with
   BAD_STATE.
 
 Commands to different groups run in parallel, and the order of their
 completions is free.
+
+A command completes BUSY only when it has to wait behind an earlier command or
+a drain of its group and the parking buffer is full. A command that would
+complete at once alone (a set quota, or a command with a bad status) never
+completes BUSY because an earlier command to its group is still in flight.
+It waits and completes in push order with its own status.
 
 12.5  Walks and the Abort Bound
 -------------------------------
