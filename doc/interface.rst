@@ -830,9 +830,7 @@ waiting may send up to its weight in packets in turn, in the order results,
 copies, notifications, and a class with nothing waiting is skipped. The
 weights are in ``WRR_WEIGHTS``, and a weight of 0 counts as 1.
 
-Within the results class the order of different slots is free, but a slot
-whose result is pending is picked before more than ``SLOTS - 1`` other new
-results are picked, which is one rotation of the rotating pick. Copies and
+Within the results class the order of different slots is free. Copies and
 notifications leave in the order of their requests. A pending new result is
 one bit per slot, so it can never be lost or overflow. Copy requests wait in
 a 16-entry copy queue that holds at most two entries per group. A request
@@ -841,12 +839,7 @@ count. A request that finds the queue full or its group at two entries is
 dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED event.
 Notifications wait in a 32-entry queue, and a notification that finds it full
 is dropped, counted in ``NOTIFY_DROPS`` and recorded as a NOTIFY_DROPPED
-event. A notification counts against the queue from its request until the
-beat of its packet has been accepted on ``m_axis``, including while that beat
-is offered on a held ``m_axis``. With ``m_axis`` held and no notification
-outstanding, the first 32 notifications requested are kept and leave in
-request order when ``m_axis`` resumes. Every later one is dropped, counted and
-recorded until a notification beat leaves ``m_axis``.
+event.
 
 ``s_axis_tready`` never depends on ``m_axis_tready``. When egress is held,
 results stay pending in their slots, new contributions that need a slot are
