@@ -477,9 +477,6 @@ class EgressWeightShares(IdentityTest):
     unmodelled = ("COPY_DROPS",)
     check_events = False
 
-    # packets the builder may have taken before the other classes had work
-    BUFFERS = 3
-
     async def backlog(self, weights, results_group, copy_seq):
         rng = np.random.default_rng(205 + results_group)
         await self.csr.write32(regs.WRR_WEIGHTS, weights[0] | weights[1] << 8 |
@@ -515,7 +512,13 @@ class EgressWeightShares(IdentityTest):
                 end = index + 1
                 break
         self.report(f"classes at {weights}", "".join(c[0] for c in classes[:end]))
-        problems = window_problems(classes, weights, self.BUFFERS, end)
+
+        # Packets decided while egress was held, before the last class had work, lead the
+        # port; every packet from the first one of that class on was decided after it.
+        firsts = [classes.index(name) for name in CLASSES if name in classes[:end]]
+        if len(firsts) != len(CLASSES):
+            raise TestFailure(f"weights {weights}: a class never left while all were waiting")
+        problems = window_problems(classes, weights, max(firsts), end)
         if problems:
             i, j, name, count, share = problems[0]
             self.defer(f"weights {weights}: packets {i} to {j} hold {count} of class {name}, "
