@@ -116,6 +116,7 @@ class LapsLateAtReleasedCopy(IdentityTest):
         # chunk 45 is released, chunk 46 held, and chunk 47 is next at the released copy
         real = 47
         asks = [(real - 32, 0x61), (real - 46, 0x62)]
+        before = len(self.raw.packets)
         for seq, port in asks:
             self.send(3, seq, 0, ints(rng, 64), dtype=INT32, port=port)
         await self.drained(200)
@@ -134,8 +135,40 @@ class LapsLateAtReleasedCopy(IdentityTest):
         down = self.raw_of(3, real, "down")
         if len(down) != 1 or down[0].payload != int_sum(*data):
             raise TestFailure(f"chunk {real}: {len(down)} results, or not its own sum")
-        if any(p.header.seq in (s for s, _ in asks) for p in self.raw_of(3, kind="down")):
-            raise TestFailure("a late contribution produced a result")
+        late_results = [p for p in self.raw.packets[before:]
+                        if p.header.group == 3 and p.header.seq != real and not p.header.notify]
+        if late_results:
+            raise TestFailure(f"a late contribution produced {late_results[0].describe()}")
+
+
+@pyuvm.test()
+class SlowPositionKeepsItsChunk(IdentityTest):
+    """One position waits for a lost contribution while the other runs three chunks on."""
+
+    async def body(self):
+        rng = np.random.default_rng(207)
+        await self.create(6, children=2, window_log2=1, quota=4, acc_timeout=0)
+        first = ints(rng, 64)
+        self.send(6, 0, 0, first, dtype=INT32)
+
+        # each child sends S + 2 only after the result of S, at position 1 alone
+        for seq in (1, 3, 5):
+            data = [ints(rng, 64) for _ in range(2)]
+            for child in range(2):
+                self.send(6, seq, child, data[child], dtype=INT32)
+            down = await self.wait_raw(6, seq, "down")
+            if down.payload != int_sum(*data):
+                raise TestFailure(f"chunk {seq} is not the sum of its children")
+            await self.cycles(100)
+
+        # child 1 retransmits the contribution to chunk 0 that was lost
+        lost = ints(rng, 64)
+        self.send(6, 0, 1, lost, dtype=INT32, retransmit=1, port=0x31)
+        await self.drained(300)
+        down = self.raw_of(6, 0, "down")
+        if len(down) != 1 or down[0].payload != int_sum(first, lost):
+            raise TestFailure(f"chunk 0 did not complete after its retransmission "
+                              f"({[p.describe() for p in self.raw_of(6, 0)]})")
 
 
 # ----------------------------------------------------------------------------
