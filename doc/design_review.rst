@@ -9,7 +9,7 @@ now in the design and the test or run that covers it. Top-level tests are
 named by module and test under ``dv/tests_top``, and unit testbenches are in
 ``dv/unit``. Rows DR-1 to DR-15 come
 from the first review, rows R2-1 to R2-6 from the second, and rows R3-1 to
-R3-9 from the review of chunk identity and of the questions the
+R3-10 from the review of chunk identity and of the questions the
 specification had left open.
 
 .. list-table::
@@ -292,3 +292,15 @@ specification had left open.
      - The record holds the group, the chunk sequence and the destination
        (port or multicast group) of the lost notification.
      - ``test_identity`` NotifyDroppedRecordFields
+   * - R3-10
+     - With a window of 2, chunk 0 waited for a lost contribution while
+       position 1 completed chunks 1, 3 and 5. Chunk 5 became the group's
+       newest chunk, so the late child's retransmission of chunk 0 was more
+       than ``2W`` below it and was dropped as STALE_CHUNK, and chunk 0 could
+       never complete.
+     - high
+     - None yet, stated as a limit. Keeping the newest chunk per position
+       (or the full sequence in each map copy) would bound the age where the
+       worker rule does.
+     - ``test_identity`` SlowPositionKeepsItsChunk, ``test_reliability``
+       RandomLoss

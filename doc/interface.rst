@@ -466,10 +466,10 @@ Before its copy is consulted, a header is checked against the age window.
 While *N* is valid, a header of chunk *S* with ``(N - S) mod 2^32`` in
 ``[2W, 2^31)`` is stale whatever its lap. A contribution is then dropped as
 STALE_CHUNK and answered with a STALE late notification, and a parent's
-result is dropped as RESULT_UNEXPECTED. No correct child sends such a chunk,
-because a child sends ``S + W`` only after it has received the result of *S*,
-so every chunk a child still sends is less than ``2W`` below the newest one
-allocated.
+result is dropped as RESULT_UNEXPECTED. At one position no correct child
+sends such a chunk, because a child sends ``S + W`` only after it has received
+the result of *S*. Positions advance independently, so the window is narrower
+than that rule allows when ``W`` is 2 or more (section 18).
 
 A header inside the age window then meets its own copy as listed below, where
 ``d = (L - Ls) mod 16`` and ``Ls`` is the lap stored in the copy. At an OWNED
@@ -1290,6 +1290,11 @@ and up to ``2W`` while its workers are skewed.
   is never more than ``W`` chunks ahead of it. A contribution further ahead
   can allocate a slot and move the newest chunk forward, after which the
   group's own chunks are dropped as STALE_CHUNK until its next epoch.
+* The age window is kept per group, not per position. With ``W`` of 2 or more,
+  a position that waits for a lost contribution while the other positions run
+  ``2W`` chunks or more ahead has the retransmission of that contribution
+  dropped as STALE_CHUNK, so the chunk never completes and ends by its
+  timeout.
 * A chunk that was aborted cannot be reopened in the same epoch.
 * Notifications go down only. A parent is not told that an inner engine has
   aborted a chunk and ends that chunk by its own timeout.
