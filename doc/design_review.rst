@@ -231,9 +231,9 @@ specification had left open.
        than the released chunk and allocated a slot for its old chunk. The
        real chunk then met that slot and was mixed with the old data.
      - high
-     - Each group keeps its newest allocated chunk *N*. A header ``2W`` or
-       more below *N* is stale whatever its lap, and this check comes first
-       in the window map.
+     - Each window position keeps its newest allocated chunk *N*. A header
+       ``2W`` or more below the *N* of its position is stale whatever its
+       lap, and this check comes first in the window map.
      - ``test_identity`` LapsLateAtReleasedCopy
    * - R3-3
      - At an inner group, a retransmission in WAIT_PARENT requested a re-send
@@ -293,14 +293,13 @@ specification had left open.
        (port or multicast group) of the lost notification.
      - ``test_identity`` NotifyDroppedRecordFields
    * - R3-10
-     - With a window of 2, chunk 0 waited for a lost contribution while
-       position 1 completed chunks 1, 3 and 5. Chunk 5 became the group's
-       newest chunk, so the late child's retransmission of chunk 0 was more
-       than ``2W`` below it and was dropped as STALE_CHUNK, and chunk 0 could
-       never complete.
+     - With one newest chunk per group and a window of 2, chunk 0 waited for
+       a lost contribution while position 1 completed chunks 1, 3 and 5.
+       Chunk 5 became the newest chunk, so the late child's retransmission of
+       chunk 0 was more than ``2W`` below it and was dropped as STALE_CHUNK,
+       and chunk 0 could never complete.
      - high
-     - None yet, stated as a limit. Keeping the newest chunk per position
-       (or the full sequence in each map copy) would bound the age where the
-       worker rule does.
+     - The newest chunk is kept per window position, because each position
+       advances on its own under the worker rule.
      - ``test_identity`` SlowPositionKeepsItsChunk, ``test_reliability``
        RandomLoss

@@ -456,20 +456,23 @@ UNUSED, OWNED (slot and lap) or RELEASED (lap and mark). After reset, after a
 create and after an epoch flip every copy of the group is UNUSED. An owned
 slot holds the full 32-bit sequence of its chunk.
 
-Each group also keeps its newest chunk *N*. This is the newest sequence, in
-serial-number order, for which a slot was allocated since the group's create
-or its last epoch flip. *N* is invalid after reset, a create and a flip, and
-the first allocation makes it valid. Chunk *S* is older than *N* when
-``(N - S) mod 2^32`` lies in ``[1, 2^31)``.
+Each position of a group also keeps its newest chunk *N*. This is the newest
+sequence, in serial-number order, for which a slot was allocated at that
+position since the group's create or its last epoch flip. *N* is invalid after
+reset, a create and a flip, and the first allocation at the position makes it
+valid. Chunk *S* is older than *N* when ``(N - S) mod 2^32`` lies in
+``[1, 2^31)``.
 
-Before its copy is consulted, a header is checked against the age window.
-While *N* is valid, a header of chunk *S* with ``(N - S) mod 2^32`` in
-``[2W, 2^31)`` is stale whatever its lap. A contribution is then dropped as
-STALE_CHUNK and answered with a STALE late notification, and a parent's
-result is dropped as RESULT_UNEXPECTED. At one position no correct child
-sends such a chunk, because a child sends ``S + W`` only after it has received
-the result of *S*. Positions advance independently, so the window is narrower
-than that rule allows when ``W`` is 2 or more (section 18).
+Before its copy is consulted, a header is checked against the age window of
+its position. While *N* is valid, a header of chunk *S* with
+``(N - S) mod 2^32`` in ``[2W, 2^31)`` is stale whatever its lap. A
+contribution is then dropped as STALE_CHUNK and answered with a STALE late
+notification, and a parent's result is dropped as RESULT_UNEXPECTED. No
+correct child sends such a chunk, because a child sends ``S + W`` only after
+it has received the result of *S*, and ``S + 2W`` is allocated only after
+every child has contributed to ``S + W``. The window is kept per position
+because the positions advance independently, so one position can wait for a
+lost contribution while another runs many chunks ahead.
 
 A header inside the age window then meets its own copy as listed below, where
 ``d = (L - Ls) mod 16`` and ``Ls`` is the lap stored in the copy. At an OWNED
@@ -505,7 +508,7 @@ NO_SLOT when the used count has reached the quota or no slot is free. A
 successful allocation takes a free slot, makes the copy OWNED with the slot
 and lap, stores the chunk's sequence in the slot, increments the used count,
 and puts the slot in ACCUM with the contribution's child recorded. It also
-makes *S* the group's newest chunk unless *N* is valid and newer.
+makes *S* the newest chunk of its position unless *N* is valid and newer.
 
 8.2  Slot States
 ----------------
@@ -1286,15 +1289,11 @@ and up to ``2W`` while its workers are skewed.
   and sequence (section 8.7).
 * The lap is 4 bits. Older chunks are judged by the age window and the
   sequence held in the slot, so the lap only has to order chunks no more than
-  8 laps (``16 W`` chunks) ahead of the group's newest chunk. A correct child
-  is never more than ``W`` chunks ahead of it. A contribution further ahead
-  can allocate a slot and move the newest chunk forward, after which the
-  group's own chunks are dropped as STALE_CHUNK until its next epoch.
-* The age window is kept per group, not per position. With ``W`` of 2 or more,
-  a position that waits for a lost contribution while the other positions run
-  ``2W`` chunks or more ahead has the retransmission of that contribution
-  dropped as STALE_CHUNK, so the chunk never completes and ends by its
-  timeout.
+  8 laps (``16 W`` chunks) ahead of the newest chunk of its position. A
+  correct child is never more than ``W`` chunks ahead of it. A contribution
+  further ahead can allocate a slot and move the newest chunk of its position
+  forward, after which the chunks of that position are dropped as STALE_CHUNK
+  until the group's next epoch.
 * A chunk that was aborted cannot be reopened in the same epoch.
 * Notifications go down only. A parent is not told that an inner engine has
   aborted a chunk and ends that chunk by its own timeout.

@@ -106,8 +106,9 @@ class Group:
     last_push: object = None
     # cycles of this group's recent releases, whose used-count decrement may lag
     releases: deque = field(default_factory=deque)
-    # newest chunk allocated since the create or the last flip, None when invalid
-    newest: int = None
+    # newest chunk allocated at each window position since the create or the last flip,
+    # None where invalid
+    newest: dict = field(default_factory=dict)
 
 
 @dataclass(eq=False)
@@ -431,8 +432,9 @@ class Engine:
         self.next_slot += 1
         self.owned.add(slot)
         group.used += 1
-        if group.newest is None or 0 < ((h.seq - group.newest) & SEQ_MASK) < SEQ_HALF:
-            group.newest = h.seq
+        newest = group.newest.get(pos)
+        if newest is None or 0 < ((h.seq - newest) & SEQ_MASK) < SEQ_HALF:
+            group.newest[pos] = h.seq
         group.map[pos][copy] = MapCopy(OWNED, slot, lap)
         self._arm(slot, cfg.acc_timeout)
         return slot
@@ -672,10 +674,11 @@ class Engine:
         return outcome
 
     def _too_old(self, group, seq):
-        """Chunk 2W or more below the group's newest allocated chunk."""
-        if group.newest is None:
+        """Chunk 2W or more below the newest chunk allocated at its position."""
+        newest = group.newest.get(seq % group.cfg.window)
+        if newest is None:
             return False
-        age = (group.newest - seq) & SEQ_MASK
+        age = (newest - seq) & SEQ_MASK
         return 2 * group.cfg.window <= age < SEQ_HALF
 
     def _allocation_check(self, group):
@@ -970,7 +973,7 @@ class Engine:
                 group.quota = cfg.quota
                 group.used = 0
                 group.map = self._empty_map()
-                group.newest = None
+                group.newest = {}
                 self.counters.clear(lambda key: isinstance(key, tuple) and key[0] == "group"
                                     and key[1] == group.number)
                 self._complete(pending, regs.ST_OK)
@@ -1052,7 +1055,7 @@ class Engine:
             group.cfg = None
         group.pending_cfg = None
         group.map = self._empty_map()
-        group.newest = None
+        group.newest = {}
         group.running = None
         group.drained_at = None
         self.contexts -= 1

@@ -661,17 +661,35 @@ def test_newest_chunk_cleared_by_flip():
     bench = Bench(SMALL)
     bench.create(8, children=1, window_log2=0, quota=2, acc_timeout=0)
     run_chunks(bench, 8, 100, 110, children=1)
-    assert bench.engine.groups[8].newest == 109
+    assert bench.engine.groups[8].newest == {0: 109}
     bench.send(8, 110, 0, bf16_payload([1.0]))
     bench.drain()
     modify = bench.command(regs.CMD_MODIFY, 8, epoch=1, children=1, window_log2=0, quota=2)
     bench.step(100)
     bench.send(8, 111, 0, bf16_payload([1.0]))
     bench.settle(modify)
-    assert bench.engine.groups[8].newest is None
+    assert bench.engine.groups[8].newest == {}
     # any chunk opens the new epoch, including one far below the old newest chunk
     assert bench.send(8, 3, 0, bf16_payload([1.0]), epoch=1).completed
     bench.drain()
+
+
+def test_age_window_is_kept_per_position():
+    bench = Bench(SMALL)
+    bench.create(13, children=2, window_log2=1, quota=4, acc_timeout=0)
+    p = bf16_payload([1.0])
+    assert bench.send(13, 0, 0, p).reason == 0
+    # position 1 runs three chunks ahead while chunk 0 waits for child 1
+    for seq in (1, 3, 5):
+        for child in range(2):
+            assert bench.send(13, seq, child, p).reason == 0
+        bench.drain()
+    assert bench.engine.groups[13].newest == {0: 0, 1: 5}
+    assert bench.send(13, 0, 1, p, retransmit=1).completed
+    # position 1 itself is stale two steps back
+    assert bench.send(13, 1, 0, p, port=70).reason == regs.STALE_CHUNK
+    assert [(n.header.seq, n.header.status) for n in bench.drain() if n.header.notify] == \
+        [(1, regs.NT_STALE)]
 
 
 def test_resend_discarded_once_parent_result_taken():
