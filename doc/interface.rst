@@ -663,8 +663,12 @@ re-send request, release and expiry carries the generation under which it was
 issued, and is ignored when it no longer matches the slot's. As a result, the
 rows of a packet that paused mid-stream never land in a slot after it has been
 released, and a completion row that arrives after a release never makes the
-slot's result pending. A result, copy or re-send whose slot is released before
-its last row has been read is discarded without a count.
+slot's result pending. The generation of the packet whose rows are being
+written is compared on every cycle, not only when a row arrives, so once its
+slot's generation has changed the rest of the packet is discarded, even if the
+8-bit generation later returns to the same value. A result, copy or re-send
+whose slot is released before its last row has been read is discarded without
+a count.
 
 A copy or re-send request also carries the group and the chunk sequence of its
 chunk. When the result builder reads the slot, the request is discarded without
@@ -1356,11 +1360,6 @@ and up to ``2W`` while its workers are skewed.
 18  Known Limits
 ================
 
-* The generation is 8 bits and changes twice per reuse of a slot. A packet
-  paused mid-stream while its slot is released and reallocated 128 times could
-  pass the generation check and add its remaining rows to another chunk. Copy
-  and re-send requests are not exposed, because they are also checked by group
-  and sequence (section 8.7).
 * The lap is 4 bits. Older chunks are judged by the age window and the
   sequence held in the slot, so the lap only has to order chunks no more than
   8 laps (``16 W`` chunks) ahead of the newest chunk of its position. A
