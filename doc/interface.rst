@@ -787,22 +787,76 @@ two rows.
 
 The engine has three classes of output: new results (upward partials and
 downward results), copies (unicast copies and upward re-sends) and
-notifications (notifications, late notifications and copy errors). A weighted
-round robin picks the class of the next packet. Each class that has a packet
-waiting may send up to its weight in packets in turn, in the order results,
-copies, notifications, and a class with nothing waiting is skipped. The
-weights are in ``WRR_WEIGHTS``, and a weight of 0 counts as 1.
+notifications (notifications, late notifications and copy errors). Packets
+leave ``m_axis`` whole and in the order in which their class was decided.
 
-Within the results class the order of different slots is free. Copies and
-notifications leave in the order of their requests. A pending new result is
-one bit per slot, so it can never be lost or overflow. Copy requests wait in
-a 16-entry copy queue that holds at most two entries per group. A request
-for a (slot, port) pair that is already waiting is merged with it without a
-count. A request that finds the queue full or its group at two entries is
-dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED event.
-Notifications wait in a 32-entry queue, and a notification that finds it full
-is dropped, counted in ``NOTIFY_DROPS`` and recorded as a NOTIFY_DROPPED
+11.1  Weighted Round Robin
+--------------------------
+
+A weighted round robin decides the class of each next packet. A new result or
+a copy is decided when the result builder starts to read its slot, and a
+notification when it leaves the notification queue. What the builder reads
+next therefore follows the weights, and the weights can be seen on
+``m_axis``. A class is backlogged while it has a pending result, a copy
+request whose slot generation still matches, or a queued notification. Each
+backlogged class may take up to its weight in decisions in turn, in the order
+results, copies, notifications, and a class that is not backlogged when its
+turn comes is passed over. The weights ``w_r``, ``w_c`` and ``w_n`` are in
+``WRR_WEIGHTS``, and a weight of 0 counts as 1.
+
+While all three classes stay backlogged, each round sends ``w_r`` results,
+then ``w_c`` copies, then ``w_n`` notifications. The share of the packets that
+each class then receives is given below. It holds exactly over any whole
+number of rounds, and over any window of packets the count of each class is
+within one round of its share.
+
+=============  =========================
+Class          Share of packets
+=============  =========================
+results        w_r / (w_r + w_c + w_n)
+copies         w_c / (w_r + w_c + w_n)
+notifications  w_n / (w_r + w_c + w_n)
+=============  =========================
+
+A pending result waits for at most ``w_c`` copies and ``w_n`` notifications
+per round, however many retransmissions other groups send. A copy or re-send
+that is discarded after its read (section 8.7) has used its turn and sends
+nothing.
+
+Pending results are picked in rotation over the slot numbers, starting after
+the slot picked last. A slot whose result is pending is picked before more
+than ``SLOTS - 1`` other new results are picked. Within that bound the order
+of different slots is free.
+
+11.2  Copy and Notification Queues
+----------------------------------
+
+Copies and notifications leave in the order of their requests. A pending new
+result is one bit per slot, so it can never be lost or overflow. Copy requests
+wait in a 16-entry copy queue that holds at most two entries per group. A
+request for a (slot, port) pair that is already waiting is merged with it
+without a count. A request that finds the queue full or its group at two
+entries is dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED
 event.
+
+A notification counts against the 32-entry notification queue from its
+request until its beat has been accepted on ``m_axis``, including the time it
+waits in egress after leaving the queue. A request that finds 32
+notifications counted is dropped, counted in ``NOTIFY_DROPS`` and recorded as
+a NOTIFY_DROPPED event. The place of a notification whose beat is accepted in
+one cycle is free for a request from the next cycle on. With ``m_axis`` held
+and no notification outstanding, the first 32 notifications requested are
+kept and leave in request order when ``m_axis`` resumes.
+
+11.3  Output Stage
+------------------
+
+Every ``m_axis`` output is driven from a register. A beat taken from the
+packet buffers while ``m_axis`` stalls waits in a one-beat skid register, and
+the packet buffers are read on registered state only, so ``m_axis_tready``
+reaches no internal RAM in the cycle it arrives. While ``m_axis_tready`` is
+held high, one beat is sent per cycle for as long as beats are ready,
+including from one packet to the next.
 
 ``s_axis_tready`` never depends on ``m_axis_tready``. When egress is held,
 results stay pending in their slots, new contributions that need a slot are

@@ -23,7 +23,10 @@ module sbr_notify_queue
 
     output logic      out_valid,
     input  logic      out_ready,
-    output pkt_meta_t out
+    output pkt_meta_t out,
+
+    // One place back for each notification beat taken on m_axis
+    input logic credit
 );
 
   // ==========================================================================
@@ -44,19 +47,22 @@ module sbr_notify_queue
   // Admission
   // ==========================================================================
 
-  // A word popped in this cycle frees its place for a push in the same cycle
-  logic [CountW:0] space;
-  logic            take_first;
-  logic            take_second;
-  logic [PtrW-1:0] second_at;
-  logic [     1:0] pushes;
+  // A popped word keeps its place until its beat has left m_axis. A credit
+  // returned in this cycle frees a place for a push in the same cycle.
+  logic [CountW-1:0] owed;
+  logic [  CountW:0] space;
+  logic              take_first;
+  logic              take_second;
+  logic [  PtrW-1:0] second_at;
+  logic [       1:0] pushes;
 
-  assign space       = (CountW + 1)'(DEPTH) - (CountW + 1)'(count) + (CountW + 1)'(pop);
-  assign take_first  = first_valid && (space != '0);
+  assign space = (CountW + 1)'(DEPTH) - (CountW + 1)'(count) - (CountW + 1)'(owed) +
+      (CountW + 1)'(credit);
+  assign take_first = first_valid && (space != '0);
   assign take_second = second_valid && (space > (take_first ? 1 : 0));
-  assign second_at   = take_first ? (tail + 1'b1) : tail;
-  assign pushes      = 2'(take_first) + 2'(take_second);
-  assign first_drop  = first_valid && !take_first;
+  assign second_at = take_first ? (tail + 1'b1) : tail;
+  assign pushes = 2'(take_first) + 2'(take_second);
+  assign first_drop = first_valid && !take_first;
   assign second_drop = second_valid && !take_second;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,12 +70,14 @@ module sbr_notify_queue
       head  <= '0;
       tail  <= '0;
       count <= '0;
+      owed  <= '0;
     end else begin
       if (pop) begin
         head <= head + 1'b1;
       end
       tail  <= tail + PtrW'(pushes);
       count <= count + CountW'(pushes) - CountW'(pop);
+      owed  <= owed + CountW'(pop) - CountW'(credit);
     end
   end
 
@@ -94,7 +102,10 @@ module sbr_notify_queue
   end
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) + 32'(owed) <= DEPTH);
+
+  a_credit_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |-> owed != '0);
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +115,8 @@ module sbr_notify_queue
 
   a_drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (first_drop || second_drop) |-> (32'(count) + 32'(pushes) - 32'(pop) == DEPTH));
+      (first_drop || second_drop) |->
+      (32'(count) + 32'(owed) + 32'(pushes) - 32'(credit) == DEPTH));
 
 `endif
 

@@ -40,6 +40,7 @@ module sbr_packet_buffer
     output logic       [  CFG.STREAM_BITS-1:0] beat_data,
     output logic       [CFG.STREAM_BITS/8-1:0] beat_keep,
     output logic                               beat_last,
+    output logic                               beat_skip,
     output tuser_out_t                         beat_user,
     output beat_tag_t                          beat_tag,
     input  logic                               beat_accept
@@ -71,6 +72,7 @@ module sbr_packet_buffer
   logic                    new_result;
   pkt_meta_t               held;
   logic       [ BeatW-1:0] beat;
+  logic                    kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,6 +82,7 @@ module sbr_packet_buffer
       new_result <= 1'b0;
       held       <= '0;
       beat       <= '0;
+      kept       <= 1'b0;
     end else begin
       unique case (state)
         BUF_FREE: begin
@@ -97,12 +100,13 @@ module sbr_packet_buffer
             held <= meta;
           end
           if (finish) begin
-            state <= finish_ok ? BUF_READY : BUF_FREE;
+            state <= BUF_READY;
+            kept  <= finish_ok;
           end
         end
         BUF_READY: begin
           if (beat_accept) begin
-            if (beat_last) begin
+            if (beat_last || beat_skip) begin
               state <= BUF_FREE;
               beat  <= '0;
             end else begin
@@ -117,8 +121,11 @@ module sbr_packet_buffer
     end
   end
 
+  // A failed read keeps its buffer until egress passes its place in the
+  // packet order, because the order was fixed when the read started.
   assign free      = (state == BUF_FREE);
   assign ready     = (state == BUF_READY);
+  assign beat_skip = ready && !kept;
   assign held_meta = held;
 
   // ==========================================================================
@@ -139,7 +146,7 @@ module sbr_packet_buffer
       .DEPTH(Rows)
   ) u_rows (
       .clk    (clk),
-      .rd_en  (state == BUF_READY),
+      .rd_en  (ready && kept),
       .rd_addr(read_row),
       .rd_data(row_data),
       .wr_en  (wr_valid),
@@ -203,6 +210,9 @@ module sbr_packet_buffer
 
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) state == BUF_READY |-> beat <= last_beat);
+
+  a_skip_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_skip |-> beat == '0);
 
   a_length_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

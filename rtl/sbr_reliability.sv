@@ -39,6 +39,7 @@ module sbr_reliability
     output logic      notify_valid,
     input  logic      notify_ready,
     output pkt_meta_t notify,
+    input  logic      notify_credit,
 
     output logic     evt_valid,
     output cnt_evt_t evt
@@ -267,7 +268,8 @@ module sbr_reliability
       .second_drop (bld_notify_drop),
       .out_valid   (notify_valid),
       .out_ready   (notify_ready),
-      .out         (notify)
+      .out         (notify),
+      .credit      (notify_credit)
   );
 
   // ==========================================================================

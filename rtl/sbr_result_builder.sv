@@ -6,6 +6,7 @@ module sbr_result_builder
   import sbr_pkg::*;
 #(
     parameter sbr_cfg_t CFG         = SBR_CFG,
+    parameter type      decision_t  = sbr_pkg::decision_t,
     parameter type      pending_t   = sbr_pkg::pending_t,
     parameter type      copy_req_t  = sbr_pkg::copy_req_t,
     parameter type      pkt_meta_t  = sbr_pkg::pkt_meta_t,
@@ -20,9 +21,14 @@ module sbr_result_builder
     input logic [      1:0] phase,
     input logic [GEN_W-1:0] slot_gen[CFG.SLOTS],
 
-    // Releases, completed results and copy requests
+    // Releases, decisions, completed results and copy requests
     input  logic                   release_valid,
     input  logic      [SLOT_W-1:0] release_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the accept, overwrite, slot and packet kind of a decision are used
+    input  logic                   dec_valid,
+    input  decision_t              dec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   pend_valid,
     input  pending_t               pend,
     input  logic                   copy_valid,
@@ -36,23 +42,22 @@ module sbr_result_builder
     input  logic      [   CFG.STREAM_BITS/16-1:0] rd_sbe,
     input  logic      [   CFG.STREAM_BITS/16-1:0] rd_ded,
 
-    // New results
-    output logic                               res_valid,
-    input  logic                               res_ready,
-    output logic       [  CFG.STREAM_BITS-1:0] res_data,
-    output logic       [CFG.STREAM_BITS/8-1:0] res_keep,
-    output logic                               res_last,
-    output tuser_out_t                         res_user,
-    output beat_tag_t                          res_tag,
+    // Class grants from egress
+    output logic res_backlog,
+    output logic cpy_backlog,
+    input  logic grant_result,
+    input  logic grant_copy,
+    output logic read_start,
 
-    // Copies and re-sends
-    output logic                               cpy_valid,
-    input  logic                               cpy_ready,
-    output logic       [  CFG.STREAM_BITS-1:0] cpy_data,
-    output logic       [CFG.STREAM_BITS/8-1:0] cpy_keep,
-    output logic                               cpy_last,
-    output tuser_out_t                         cpy_user,
-    output beat_tag_t                          cpy_tag,
+    // Packets in read order
+    output logic                               out_valid,
+    output logic                               out_skip,
+    input  logic                               out_ready,
+    output logic       [  CFG.STREAM_BITS-1:0] out_data,
+    output logic       [CFG.STREAM_BITS/8-1:0] out_keep,
+    output logic                               out_last,
+    output tuser_out_t                         out_user,
+    output beat_tag_t                          out_tag,
 
     // Errors
     output logic      poison_valid,
@@ -96,6 +101,8 @@ module sbr_result_builder
     logic [SLOT_W-1:0]    slot;
     logic [GEN_W-1:0]     gen;
     logic                 new_result;
+    logic                 identity;
+    logic                 resend;
   } row_tag_t;
 
   function automatic logic [ROW_W-1:0] last_row_of(logic [LEN_W-1:0] length);
@@ -126,14 +133,16 @@ module sbr_result_builder
   // Pending results
   // ==========================================================================
 
-  logic                   cand_valid;
-  logic                   cand_take;
-  logic      [SLOT_W-1:0] cand_slot;
-  logic                   cand_meta_known;
-  logic      [ GEN_W-1:0] cand_gen;
-  pkt_meta_t              cand_meta;
-  logic      [ GEN_W-1:0] stored_gen;
-  pkt_meta_t              stored_meta;
+  logic                      cand_valid;
+  logic                      cand_take;
+  logic      [   SLOT_W-1:0] cand_slot;
+  logic                      cand_meta_known;
+  logic      [    GEN_W-1:0] cand_gen;
+  pkt_meta_t                 cand_meta;
+  logic      [    GEN_W-1:0] stored_gen;
+  pkt_meta_t                 stored_meta;
+  logic                      lookup_valid;
+  logic      [CFG.SLOTS-1:0] result_held;
 
   sbr_result_pick #(
       .CFG       (CFG),
@@ -153,8 +162,11 @@ module sbr_result_builder
       .cand_meta_known(cand_meta_known),
       .cand_gen       (cand_gen),
       .cand_meta      (cand_meta),
+      .lookup_valid   (lookup_valid),
+      .lookup_slot    (copy.slot),
       .stored_gen     (stored_gen),
-      .stored_meta    (stored_meta)
+      .stored_meta    (stored_meta),
+      .result_held    (result_held)
   );
 
   // ==========================================================================
@@ -173,59 +185,57 @@ module sbr_result_builder
     end
   end
 
-  logic                   rd_active;
-  logic      [ ROW_W-1:0] rd_row;
-  logic      [ ROW_W-1:0] rd_last_row;
-  logic      [SLOT_W-1:0] rd_slot;
-  logic      [  BufW-1:0] rd_buf;
-  logic                   rd_known;
-  logic      [ GEN_W-1:0] rd_gen;
-  logic      [ LEN_W-1:0] rd_length;
-  dtype_e                 rd_dtype;
-  logic                   rd_new_result;
-  logic                   issue_final;
-  logic      [ OpenW-1:0] checks_open;
+  logic                    rd_active;
+  logic      [  ROW_W-1:0] rd_row;
+  logic      [  ROW_W-1:0] rd_last_row;
+  logic      [ SLOT_W-1:0] rd_slot;
+  logic      [   BufW-1:0] rd_buf;
+  logic                    rd_known;
+  logic      [  GEN_W-1:0] rd_gen;
+  logic      [  LEN_W-1:0] rd_length;
+  dtype_e                  rd_dtype;
+  logic                    rd_new_result;
+  logic                    rd_resend;
+  logic      [GROUP_W-1:0] rd_group;
+  logic      [  SEQ_W-1:0] rd_seq;
+  logic                    rd_identity;
+  logic                    issue_final;
+  logic      [  OpenW-1:0] checks_open;
 
-  // Copies and new results take turns when both wait
-  logic                   turn_copy;
-  logic                   copy_gen_ok;
-  logic                   choose_copy;
-  logic                   port_free;
-  logic                   room;
-  logic                   start_ok;
-  logic                   go_copy;
-  logic                   go_new;
-  logic                   go;
-  logic      [SLOT_W-1:0] go_slot;
-  logic      [ GEN_W-1:0] go_gen;
-  logic                   go_known;
-  pkt_meta_t              go_meta;
+  logic                    copy_gen_ok;
+  logic                    port_free;
+  logic                    room;
+  logic                    start_ok;
+  logic                    go_copy;
+  logic                    go_new;
+  logic                    go;
+  logic      [ SLOT_W-1:0] go_slot;
+  logic      [  GEN_W-1:0] go_gen;
+  logic                    go_known;
+  pkt_meta_t               go_meta;
 
+  // Egress grants at most one class, so the read order is the packet order
   assign copy_gen_ok = (copy.gen == slot_gen[copy.slot[SlotBits-1:0]]);
-  assign choose_copy = copy_valid && (!cand_valid || turn_copy);
   assign port_free = !rd_active || issue_final;
 
   assign start_ok = (phase == StartPhase) && (buf_free != '0) && port_free && room;
-  assign go_copy = start_ok && choose_copy && copy_gen_ok;
-  assign go_new = start_ok && !choose_copy && cand_valid;
+  assign go_copy = start_ok && grant_copy && copy_valid && copy_gen_ok;
+  assign go_new = start_ok && grant_result && cand_valid;
   assign go = go_copy || go_new;
 
   // A copy whose slot has moved on is dropped without a count
-  assign copy_ready = go_copy || (choose_copy && !copy_gen_ok);
+  assign copy_ready = go_copy || (copy_valid && !copy_gen_ok);
   assign cand_take = go_new;
+  assign lookup_valid = go_copy;
 
-  assign go_slot = choose_copy ? copy.slot : cand_slot;
-  assign go_gen = choose_copy ? copy.gen : cand_gen;
-  assign go_known = choose_copy || cand_meta_known;
-  assign go_meta = choose_copy ? copy.meta : cand_meta;
+  assign res_backlog = cand_valid;
+  assign cpy_backlog = copy_valid && copy_gen_ok;
+  assign read_start = go;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_copy <= 1'b0;
-    end else if (go) begin
-      turn_copy <= go_new;
-    end
-  end
+  assign go_slot = grant_copy ? copy.slot : cand_slot;
+  assign go_gen = grant_copy ? copy.gen : cand_gen;
+  assign go_known = grant_copy || cand_meta_known;
+  assign go_meta = grant_copy ? copy.meta : cand_meta;
 
   // ==========================================================================
   // Row issue
@@ -237,14 +247,22 @@ module sbr_result_builder
   logic     [LEN_W-1:0] issue_length;
   dtype_e               issue_dtype;
   logic     [ROW_W-1:0] issue_last_row;
+  logic                 identity_now;
+  logic                 issue_identity;
   row_tag_t             issue_tag;
 
-  assign meta_arrives   = rd_active && !rd_known;
-  assign issue_gen      = meta_arrives ? stored_gen : rd_gen;
-  assign issue_length   = meta_arrives ? stored_meta.length : rd_length;
-  assign issue_dtype    = meta_arrives ? stored_meta.dtype : rd_dtype;
+  assign meta_arrives = rd_active && !rd_known;
+  assign issue_gen = meta_arrives ? stored_gen : rd_gen;
+  assign issue_length = meta_arrives ? stored_meta.length : rd_length;
+  assign issue_dtype = meta_arrives ? stored_meta.dtype : rd_dtype;
   assign issue_last_row = meta_arrives ? last_row_of(stored_meta.length) : rd_last_row;
-  assign issue_final    = rd_active && (rd_row == issue_last_row);
+  assign issue_final = rd_active && (rd_row == issue_last_row);
+
+  // A copy or re-send must name the chunk whose result the slot holds. The
+  // stored identity comes out of the meta RAM with row 0.
+  assign identity_now = (stored_gen == rd_gen) && (stored_meta.group == rd_group) &&
+      (stored_meta.seq == rd_seq);
+  assign issue_identity = rd_new_result || ((rd_row == '0) ? identity_now : rd_identity);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +276,10 @@ module sbr_result_builder
       rd_length     <= '0;
       rd_dtype      <= DT_FP32;
       rd_new_result <= 1'b0;
+      rd_resend     <= 1'b0;
+      rd_group      <= '0;
+      rd_seq        <= '0;
+      rd_identity   <= 1'b0;
     end else if (go) begin
       rd_active     <= 1'b1;
       rd_row        <= '0;
@@ -269,8 +291,12 @@ module sbr_result_builder
       rd_length     <= go_meta.length;
       rd_dtype      <= go_meta.dtype;
       rd_new_result <= go_new;
+      rd_resend     <= go_copy && (copy.meta.kind == PK_UP_RESEND);
+      rd_group      <= copy.meta.group;
+      rd_seq        <= copy.meta.seq;
     end else if (rd_active) begin
       rd_row      <= rd_row + 1'b1;
+      rd_identity <= issue_identity;
       rd_known    <= 1'b1;
       rd_gen      <= issue_gen;
       rd_length   <= issue_length;
@@ -296,6 +322,25 @@ module sbr_result_builder
     issue_tag.slot       = rd_slot;
     issue_tag.gen        = issue_gen;
     issue_tag.new_result = rd_new_result;
+    issue_tag.identity   = issue_identity;
+    issue_tag.resend     = rd_resend;
+  end
+
+  // ==========================================================================
+  // Parent's results taken
+  // ==========================================================================
+
+  // Set when a decision accepts a downward result into the slot and cleared
+  // when one allocates the slot for an upward chunk. Allocations at a root
+  // group set it too, which is harmless because root slots take no re-sends.
+  logic [CFG.SLOTS-1:0] parent_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parent_taken <= '0;
+    end else if (dec_valid && dec.accept && dec.overwrite) begin
+      parent_taken[dec.slot[SlotBits-1:0]] <= (dec.meta.kind == PK_DOWN_RESULT);
+    end
   end
 
   // ==========================================================================
@@ -307,17 +352,21 @@ module sbr_result_builder
   logic                 chk_valid;
   row_tag_t             chk_tag;
   logic                 chk_gen_match;
+  logic                 chk_identity_ok;
+  logic                 chk_blocked;
   logic     [ SumW-1:0] chk_data;
   logic     [Lanes-1:0] chk_sbe;
   logic     [Lanes-1:0] chk_ded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid     <= 1'b0;
-      ret_tag       <= '0;
-      chk_valid     <= 1'b0;
-      chk_tag       <= '0;
-      chk_gen_match <= 1'b0;
+      ret_valid       <= 1'b0;
+      ret_tag         <= '0;
+      chk_valid       <= 1'b0;
+      chk_tag         <= '0;
+      chk_gen_match   <= 1'b0;
+      chk_identity_ok <= 1'b0;
+      chk_blocked     <= 1'b0;
     end else begin
       ret_valid <= rd_active;
       chk_valid <= ret_valid;
@@ -325,11 +374,15 @@ module sbr_result_builder
         ret_tag <= issue_tag;
       end
 
-      // The slot's generation is compared as each row comes back; the one
-      // taken with the last row decides whether the packet leaves.
+      // The slot's generation, its held result and the parent's result flag
+      // are sampled as each row comes back. The values taken with the last
+      // row decide whether the packet leaves.
       if (ret_valid) begin
-        chk_tag       <= ret_tag;
+        chk_tag <= ret_tag;
         chk_gen_match <= (slot_gen[ret_tag.slot[SlotBits-1:0]] == ret_tag.gen);
+        chk_identity_ok <= ret_tag.identity &&
+            (ret_tag.new_result || result_held[ret_tag.slot[SlotBits-1:0]]);
+        chk_blocked <= ret_tag.resend && parent_taken[ret_tag.slot[SlotBits-1:0]];
       end
     end
   end
@@ -395,6 +448,7 @@ module sbr_result_builder
   logic      [WordCountW-1:0] run_corrected;
   logic      [WordCountW-1:0] run_uncorrectable;
   logic                       finish;
+  logic                       finish_live;
   logic                       finish_ok;
   pkt_meta_t                  chk_meta;
   pkt_meta_t                  buf_meta          [Buffers];
@@ -417,15 +471,10 @@ module sbr_result_builder
     end
   end
 
-  assign finish    = chk_valid && chk_tag.last;
-  assign finish_ok = chk_gen_match && !run_ded;
-  assign chk_meta  = buf_meta[chk_tag.buf_index];
-
-  logic res_push;
-  logic cpy_push;
-
-  assign res_push = finish && finish_ok && chk_tag.new_result;
-  assign cpy_push = finish && finish_ok && !chk_tag.new_result;
+  assign finish      = chk_valid && chk_tag.last;
+  assign finish_live = chk_gen_match && chk_identity_ok && !chk_blocked;
+  assign finish_ok   = finish_live && !run_ded;
+  assign chk_meta    = buf_meta[chk_tag.buf_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,6 +493,7 @@ module sbr_result_builder
   logic       [  DataW-1:0] buf_data   [Buffers];
   logic       [  KeepW-1:0] buf_keep   [Buffers];
   logic       [Buffers-1:0] buf_last;
+  logic       [Buffers-1:0] buf_skip;
   tuser_out_t               buf_user   [Buffers];
   beat_tag_t                buf_tag    [Buffers];
 
@@ -475,6 +525,7 @@ module sbr_result_builder
         .beat_data       (buf_data[b]),
         .beat_keep       (buf_keep[b]),
         .beat_last       (buf_last[b]),
+        .beat_skip       (buf_skip[b]),
         .beat_user       (buf_user[b]),
         .beat_tag        (buf_tag[b]),
         .beat_accept     (buf_accept[b])
@@ -482,72 +533,44 @@ module sbr_result_builder
   end
 
   // ==========================================================================
-  // Streams
+  // Packet order
   // ==========================================================================
 
-  // Each stream sends its packets in the order their reads started, which
-  // is also the order their checks finish.
-  logic [       BufW-1:0] res_head;
-  logic                   res_empty;
-  logic                   res_full;
-  logic [OrderCountW-1:0] res_count;
-  logic [       BufW-1:0] cpy_head;
-  logic                   cpy_empty;
-  logic                   cpy_full;
-  logic [OrderCountW-1:0] cpy_count;
-  logic                   res_accept;
-  logic                   cpy_accept;
+  // Reads finish in the order they started, which is the order egress
+  // granted them. A failed read keeps its place and is passed over as a skip.
+  logic [       BufW-1:0] out_head;
+  logic                   out_empty;
+  logic                   out_full;
+  logic [OrderCountW-1:0] out_count;
+  logic                   out_accept;
 
   sbr_fifo #(
       .WIDTH(BufW),
       .DEPTH(Buffers)
-  ) u_res_order (
+  ) u_order (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (res_push),
+      .push (finish),
       .wdata(chk_tag.buf_index),
-      .full (res_full),
-      .pop  (res_accept && res_last),
-      .rdata(res_head),
-      .empty(res_empty),
-      .count(res_count)
+      .full (out_full),
+      .pop  (out_accept && (out_last || out_skip)),
+      .rdata(out_head),
+      .empty(out_empty),
+      .count(out_count)
   );
 
-  sbr_fifo #(
-      .WIDTH(BufW),
-      .DEPTH(Buffers)
-  ) u_cpy_order (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (cpy_push),
-      .wdata(chk_tag.buf_index),
-      .full (cpy_full),
-      .pop  (cpy_accept && cpy_last),
-      .rdata(cpy_head),
-      .empty(cpy_empty),
-      .count(cpy_count)
-  );
-
-  assign res_valid  = !res_empty;
-  assign res_data   = buf_data[res_head];
-  assign res_keep   = buf_keep[res_head];
-  assign res_last   = buf_last[res_head];
-  assign res_user   = buf_user[res_head];
-  assign res_tag    = buf_tag[res_head];
-  assign res_accept = res_valid && res_ready;
-
-  assign cpy_valid  = !cpy_empty;
-  assign cpy_data   = buf_data[cpy_head];
-  assign cpy_keep   = buf_keep[cpy_head];
-  assign cpy_last   = buf_last[cpy_head];
-  assign cpy_user   = buf_user[cpy_head];
-  assign cpy_tag    = buf_tag[cpy_head];
-  assign cpy_accept = cpy_valid && cpy_ready;
+  assign out_valid  = !out_empty;
+  assign out_skip   = buf_skip[out_head];
+  assign out_data   = buf_data[out_head];
+  assign out_keep   = buf_keep[out_head];
+  assign out_last   = buf_last[out_head];
+  assign out_user   = buf_user[out_head];
+  assign out_tag    = buf_tag[out_head];
+  assign out_accept = out_valid && out_ready;
 
   always_comb begin
     for (int b = 0; b < Buffers; b++) begin
-      buf_accept[b] = (res_accept && (res_head == BufW'(b))) ||
-          (cpy_accept && (cpy_head == BufW'(b)));
+      buf_accept[b] = out_accept && (out_head == BufW'(b));
     end
   end
 
@@ -565,7 +588,7 @@ module sbr_result_builder
       .clk                 (clk),
       .rst_n               (rst_n),
       .finish              (finish),
-      .finish_gen_ok       (chk_gen_match),
+      .finish_gen_ok       (finish_live),
       .finish_ded          (run_ded),
       .finish_new_result   (chk_tag.new_result),
       .finish_slot         (chk_tag.slot),
@@ -591,34 +614,28 @@ module sbr_result_builder
 `ifndef SYNTHESIS
   logic        [ROW_W-1:0] next_check_row;
   int unsigned             ready_count;
-  int unsigned             queued_count;
 
-  assign ready_count  = $countones(buf_ready);
-  assign queued_count = 32'(res_count) + 32'(cpy_count);
+  assign ready_count = $countones(buf_ready);
 
-  // Everything a stream must hold while it waits
+  // Everything the stream must hold while it waits
   typedef struct packed {
     logic [DataW-1:0] data;
     logic [KeepW-1:0] keep;
     logic             last;
+    logic             skip;
     tuser_out_t       user;
     beat_tag_t        tag;
   } stream_beat_t;
 
-  stream_beat_t             res_beat;
-  stream_beat_t             cpy_beat;
-  logic                     res_wait;
-  logic                     cpy_wait;
+  stream_beat_t             out_beat;
+  logic                     out_wait;
   logic                     row_follows;
   buf_addr_t                row_next;
   logic         [ROW_W-1:0] check_last_row;
 
-  assign res_wait = res_valid && !res_ready;
-  assign cpy_wait = cpy_valid && !cpy_ready;
+  assign out_wait = out_valid && !out_ready;
   assign check_last_row = last_row_of(chk_meta.length);
-
-  assign res_beat = '{res_data, res_keep, res_last, res_user, res_tag};
-  assign cpy_beat = '{cpy_data, cpy_keep, cpy_last, cpy_user, cpy_tag};
+  assign out_beat = '{out_data, out_keep, out_last, out_skip, out_user, out_tag};
 
   always_ff @(posedge clk) begin
     if (chk_valid) begin
@@ -654,6 +671,9 @@ module sbr_result_builder
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> buf_free[free_index]);
 
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_result && grant_copy));
+
   a_checks_bound :
   assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(2));
 
@@ -661,39 +681,29 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_valid |-> (chk_tag.first ? (chk_tag.row == '0) : (chk_tag.row == next_check_row)));
 
-  a_release_after_all_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (res_push || cpy_push) |-> finish && (chk_tag.row == check_last_row) && finish_ok);
+  a_finish_after_all_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> (chk_tag.row == check_last_row));
 
   a_ready_buffers_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count == queued_count);
+  assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count));
 
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(res_push && res_full) && !(cpy_push && cpy_full));
+  assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
 
   a_copy_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) copy_ready |-> copy_valid);
 
-  a_res_class :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_tag.new_result);
-
-  a_cpy_class :
-  assert property (@(posedge clk) disable iff (!rst_n) cpy_valid |-> !cpy_tag.new_result);
-
-  a_res_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) res_wait |=> $stable(res_beat));
-
-  a_cpy_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cpy_wait |=> $stable(cpy_beat));
-
-  a_res_unbroken :
+  a_new_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && !(res_ready && res_last) |=> res_valid);
+      finish && chk_tag.new_result |-> chk_tag.identity && !chk_tag.resend && chk_identity_ok &&
+      !chk_blocked);
 
-  a_cpy_unbroken :
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_wait |=> $stable(out_beat));
+
+  a_out_unbroken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpy_valid && !(cpy_ready && cpy_last) |=> cpy_valid);
+      out_valid && !(out_ready && (out_last || out_skip)) |=> out_valid);
 
 `endif
 

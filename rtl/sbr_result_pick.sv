@@ -30,9 +30,16 @@ module sbr_result_pick
     output logic      [ GEN_W-1:0] cand_gen,
     output pkt_meta_t              cand_meta,
 
-    // Stored meta, the cycle after a take with cand_meta_known low
-    output logic      [GEN_W-1:0] stored_gen,
-    output pkt_meta_t             stored_meta
+    // Identity lookup for a copy read
+    input logic              lookup_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SLOT_W-1:0] lookup_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stored meta, the cycle after a lookup or a take with cand_meta_known low
+    output logic      [    GEN_W-1:0] stored_gen,
+    output pkt_meta_t                 stored_meta,
+    output logic      [CFG.SLOTS-1:0] result_held
 );
 
   // ==========================================================================
@@ -192,11 +199,15 @@ module sbr_result_pick
     end
   end
 
+  // A pend let through directly moves the pointer as a pick would, so every
+  // candidate lies in the rotation and no waiting slot is passed twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer <= '0;
     end else if (tree_valid && found) begin
       pointer <= picked + 1'b1;
+    end else if (direct) begin
+      pointer <= pend_index + 1'b1;
     end
   end
 
@@ -253,6 +264,26 @@ module sbr_result_pick
   end
 
   // ==========================================================================
+  // Held results
+  // ==========================================================================
+
+  // Set when a completed result is stored under the slot's generation and
+  // cleared by its release, so a stored identity is never taken for the
+  // identity of a later chunk in the same slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_held <= '0;
+    end else begin
+      if (pend_accept) begin
+        result_held[pend_index] <= 1'b1;
+      end
+      if (release_valid) begin
+        result_held[release_index] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Meta RAM
   // ==========================================================================
 
@@ -267,8 +298,8 @@ module sbr_result_pick
       .DEPTH(CFG.SLOTS)
   ) u_meta_ram (
       .clk    (clk),
-      .rd_en  (hold_take && !hold_known),
-      .rd_addr(hold_slot),
+      .rd_en  ((hold_take && !hold_known) || lookup_valid),
+      .rd_addr(lookup_valid ? lookup_slot[SlotBits-1:0] : hold_slot),
       .rd_data(read_stored),
       .wr_en  (pend_accept),
       .wr_addr(pend_index),
@@ -338,6 +369,42 @@ module sbr_result_pick
 
   a_taken_bit_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) taken_alone |=> !pending[taken_slot]);
+
+  a_one_meta_read :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !hold_take);
+
+  // Rotation bound. A slot that a launch sees pending is never nearer the
+  // pointer than the slot it picks, so the pointer never passes it, and each
+  // pick moves the pointer on by at least one place. A slot that turns
+  // pending therefore waits for at most the pick already running and one pick
+  // per place between the pointer and itself, SLOTS - 1 picks in all.
+  logic [CFG.SLOTS-1:0] launch_pending;
+  logic                 passed_waiting;
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      launch_pending <= pending;
+    end
+  end
+
+  always_comb begin
+    passed_waiting = 1'b0;
+    for (int slot = 0; slot < CFG.SLOTS; slot++) begin
+      if (launch_pending[slot] &&
+          (SlotBits'(SlotBits'(slot) - pointer) < SlotBits'(picked - pointer))) begin
+        passed_waiting = 1'b1;
+      end
+    end
+  end
+
+  a_pick_never_passes_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_valid && found |-> !passed_waiting);
+
+  a_pointer_moves_on_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tree_valid && found) && !direct |=> $stable(
+      pointer
+  ));
 `endif
 
 endmodule

@@ -196,20 +196,20 @@ module sbr_top
   pending_t                       pend;
 
   // Builder to egress
-  logic                           res_beat_valid;
-  logic                           res_beat_ready;
-  logic         [      DataW-1:0] res_beat_data;
-  logic         [      KeepW-1:0] res_beat_keep;
-  logic                           res_beat_last;
-  tuser_out_t                     res_beat_user;
-  beat_tag_t                      res_beat_tag;
-  logic                           cpy_beat_valid;
-  logic                           cpy_beat_ready;
-  logic         [      DataW-1:0] cpy_beat_data;
-  logic         [      KeepW-1:0] cpy_beat_keep;
-  logic                           cpy_beat_last;
-  tuser_out_t                     cpy_beat_user;
-  beat_tag_t                      cpy_beat_tag;
+  logic                           res_backlog;
+  logic                           cpy_backlog;
+  logic                           grant_result;
+  logic                           grant_copy;
+  logic                           read_start;
+  logic                           pkt_valid;
+  logic                           pkt_skip;
+  logic                           pkt_ready;
+  logic         [      DataW-1:0] pkt_data;
+  logic         [      KeepW-1:0] pkt_keep;
+  logic                           pkt_last;
+  tuser_out_t                     pkt_user;
+  beat_tag_t                      pkt_tag;
+  logic                           notify_credit;
 
   // Registers and command engine
   logic                           ingress_enable;
@@ -481,6 +481,7 @@ module sbr_top
       .notify_valid    (notify_valid),
       .notify_ready    (notify_ready),
       .notify          (notify),
+      .notify_credit   (notify_credit),
       .evt_valid       (evt_valid[EvReliability]),
       .evt             (evt[EvReliability])
   );
@@ -560,6 +561,7 @@ module sbr_top
 
   sbr_result_builder #(
       .CFG        (CFG),
+      .decision_t (decision_t),
       .pending_t  (pending_t),
       .copy_req_t (copy_req_t),
       .pkt_meta_t (pkt_meta_t),
@@ -575,6 +577,8 @@ module sbr_top
       .slot_gen     (slot_gen),
       .release_valid(release_valid),
       .release_slot (release_slot),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
       .pend_valid   (pend_valid),
       .pend         (pend),
       .copy_valid   (copy_valid),
@@ -585,20 +589,19 @@ module sbr_top
       .rd_data      (res_rd_data),
       .rd_sbe       (res_rd_sbe),
       .rd_ded       (res_rd_ded),
-      .res_valid    (res_beat_valid),
-      .res_ready    (res_beat_ready),
-      .res_data     (res_beat_data),
-      .res_keep     (res_beat_keep),
-      .res_last     (res_beat_last),
-      .res_user     (res_beat_user),
-      .res_tag      (res_beat_tag),
-      .cpy_valid    (cpy_beat_valid),
-      .cpy_ready    (cpy_beat_ready),
-      .cpy_data     (cpy_beat_data),
-      .cpy_keep     (cpy_beat_keep),
-      .cpy_last     (cpy_beat_last),
-      .cpy_user     (cpy_beat_user),
-      .cpy_tag      (cpy_beat_tag),
+      .res_backlog  (res_backlog),
+      .cpy_backlog  (cpy_backlog),
+      .grant_result (grant_result),
+      .grant_copy   (grant_copy),
+      .read_start   (read_start),
+      .out_valid    (pkt_valid),
+      .out_skip     (pkt_skip),
+      .out_ready    (pkt_ready),
+      .out_data     (pkt_data),
+      .out_keep     (pkt_keep),
+      .out_last     (pkt_last),
+      .out_user     (pkt_user),
+      .out_tag      (pkt_tag),
       .poison_valid (bld_poison_valid),
       .poison_ready (bld_poison_ready),
       .poison_ref   (bld_poison_ref),
@@ -620,23 +623,23 @@ module sbr_top
       .rst_n        (rst_sync_n),
       .init_done    (init_done),
       .weights      (wrr_weights),
-      .res_valid    (res_beat_valid),
-      .res_ready    (res_beat_ready),
-      .res_data     (res_beat_data),
-      .res_keep     (res_beat_keep),
-      .res_last     (res_beat_last),
-      .res_user     (res_beat_user),
-      .res_tag      (res_beat_tag),
-      .cpy_valid    (cpy_beat_valid),
-      .cpy_ready    (cpy_beat_ready),
-      .cpy_data     (cpy_beat_data),
-      .cpy_keep     (cpy_beat_keep),
-      .cpy_last     (cpy_beat_last),
-      .cpy_user     (cpy_beat_user),
-      .cpy_tag      (cpy_beat_tag),
+      .res_backlog  (res_backlog),
+      .cpy_backlog  (cpy_backlog),
+      .grant_result (grant_result),
+      .grant_copy   (grant_copy),
+      .read_start   (read_start),
+      .pkt_valid    (pkt_valid),
+      .pkt_skip     (pkt_skip),
+      .pkt_ready    (pkt_ready),
+      .pkt_data     (pkt_data),
+      .pkt_keep     (pkt_keep),
+      .pkt_last     (pkt_last),
+      .pkt_user     (pkt_user),
+      .pkt_tag      (pkt_tag),
       .notify_valid (notify_valid),
       .notify_ready (notify_ready),
       .notify       (notify),
+      .notify_credit(notify_credit),
       .sent_valid   (sent_valid),
       .sent_ready   (sent_ready),
       .sent_ref     (sent_ref),
