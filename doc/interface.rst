@@ -797,12 +797,12 @@ A weighted round robin decides the class of each next packet. A new result or
 a copy is decided when the result builder starts to read its slot, and a
 notification when it leaves the notification queue. What the builder reads
 next therefore follows the weights, and the weights can be seen on
-``m_axis``. A class is backlogged while it has a pending result, a copy
-request whose slot generation still matches, or a queued notification. Each
-backlogged class may take up to its weight in decisions in turn, in the order
-results, copies, notifications, and a class that is not backlogged when its
-turn comes is passed over. The weights ``w_r``, ``w_c`` and ``w_n`` are in
-``WRR_WEIGHTS``, and a weight of 0 counts as 1.
+``m_axis``. A class is backlogged while it has a pending result, a queued
+copy request or a queued notification. Each backlogged class may take up to
+its weight in decisions in turn, in the order results, copies, notifications,
+and a class that is not backlogged when its turn comes is passed over. The
+weights ``w_r``, ``w_c`` and ``w_n`` are in ``WRR_WEIGHTS``, and a weight of 0
+counts as 1.
 
 While all three classes stay backlogged, each round sends ``w_r`` results,
 then ``w_c`` copies, then ``w_n`` notifications. The share of the packets that

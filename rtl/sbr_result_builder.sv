@@ -133,6 +133,7 @@ module sbr_result_builder
   // Pending results
   // ==========================================================================
 
+  logic                      any_pending;
   logic                      cand_valid;
   logic                      cand_take;
   logic      [   SLOT_W-1:0] cand_slot;
@@ -156,6 +157,7 @@ module sbr_result_builder
       .release_slot   (release_slot),
       .pend_valid     (pend_valid),
       .pend           (pend),
+      .any_pending    (any_pending),
       .cand_valid     (cand_valid),
       .cand_take      (cand_take),
       .cand_slot      (cand_slot),
@@ -228,8 +230,10 @@ module sbr_result_builder
   assign cand_take = go_new;
   assign lookup_valid = go_copy;
 
-  assign res_backlog = cand_valid;
-  assign cpy_backlog = copy_valid && copy_gen_ok;
+  // A class keeps its turn while the pick refills its candidate or a stale
+  // copy request is dropped, so the turn is not lost to a short gap.
+  assign res_backlog = cand_valid || any_pending;
+  assign cpy_backlog = copy_valid;
   assign read_start = go;
 
   assign go_slot = grant_copy ? copy.slot : cand_slot;

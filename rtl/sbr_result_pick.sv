@@ -23,6 +23,7 @@ module sbr_result_pick
     input pending_t              pend,
 
     // Candidate for the next result read
+    output logic                   any_pending,
     output logic                   cand_valid,
     input  logic                   cand_take,
     output logic      [SLOT_W-1:0] cand_slot,
@@ -103,6 +104,7 @@ module sbr_result_pick
   logic                      hold_take;
 
   assign pending_any = |pending;
+  assign any_pending = pending_any;
 
   // The held slot must still be pending, and a release arriving now drops it
   assign hold_live = hold_valid && pending[hold_slot] &&

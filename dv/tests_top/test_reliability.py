@@ -389,3 +389,89 @@ class SentOpFindsItsSlot(SbrTest):
             raise TestFailure(f"copies: g{gone} {len(self.seen(gone, 0, 'copy'))}, "
                               f"g{held} {len(self.seen(held, 0, 'copy'))}")
 
+
+
+@pyuvm.test()
+class HeldResultsLeaveAtFullRate(SbrTest):
+    """Results built behind a held m_axis leave one beat per cycle once tready stays high."""
+
+    async def body(self):
+        groups = range(6)
+        payload = P * 8
+        for group in groups:
+            await self.create(group, children=2, window_log2=0, quota=2)
+        self.env.egress.sink.pause = True
+        for group in groups:
+            self.send(group, 0, 0, payload)
+            self.send(group, 0, 1, payload)
+        await self.drained(300)
+        self.env.egress.sink.pause = False
+        await self.drained(600)
+        await self.settle()
+        results = sorted(self.seen(kind="down"), key=lambda packet: packet.note["start"])
+        if len(results) != len(groups):
+            raise TestFailure(f"{len(results)} results left, expected {len(groups)}")
+        beat_bytes = self.config.beat_bytes
+        beats = 0
+        for index, packet in enumerate(results):
+            want = 1 + -(-packet.length // beat_bytes)
+            taken = packet.note["end"] - packet.note["start"] + 1
+            if taken != want:
+                raise TestFailure(f"result {index} took {taken} cycles for {want} beats")
+            if index and packet.note["start"] != results[index - 1].note["end"] + 1:
+                raise TestFailure(f"gap of {packet.note['start'] - results[index - 1].note['end'] - 1}"
+                                  f" cycles before result {index}")
+            beats += want
+        span = results[-1].note["end"] - results[0].note["start"] + 1
+        self.report("beats per cycle after the hold", f"{beats}/{span}")
+
+
+@pyuvm.test()
+class WeightsSeenOnEgress(SbrTest):
+    """With results and copies both waiting, m_axis sends one result per two copies."""
+
+    async def body(self):
+        copy_groups = range(0, 6)
+        result_groups = range(8, 14)
+        await self.csr.write32(regs.WRR_WEIGHTS, 0x00010201)
+        for group in (*copy_groups, *result_groups):
+            await self.create(group, children=2, window_log2=0, quota=2)
+        for group in copy_groups:
+            self.send(group, 0, 0, P)
+            self.send(group, 0, 1, P)
+        await self.drained(300)
+        await self.settle()
+        self.env.egress.sink.pause = True
+        for group in copy_groups:
+            for child in (0, 1):
+                self.send(group, 0, child, P, retransmit=1, port=0x40 + 2 * group + child)
+        for group in result_groups:
+            self.send(group, 0, 0, P)
+            self.send(group, 0, 1, P)
+        await self.drained(300)
+        self.env.egress.sink.pause = False
+        await self.drained(600)
+        await self.settle()
+        copies = self.seen(kind="copy")
+        results = [p for p in self.seen(kind="down") if p.header.group in result_groups]
+        if len(copies) != 2 * len(copy_groups) or len(results) != len(result_groups):
+            raise TestFailure(f"{len(copies)} copies and {len(results)} results left")
+        order = sorted([(p.note["start"], "c") for p in copies] +
+                       [(p.note["start"], "r") for p in results])
+        classes = "".join(kind for _start, kind in order)
+        self.report("class order", classes)
+        # The first three reads were decided while m_axis was held and the
+        # backlog was still forming. From then on both classes wait until
+        # one runs out, so two results stand exactly two copies apart.
+        tail = classes[3:]
+        spots = [index for index, kind in enumerate(tail) if kind == "r"]
+        checked = 0
+        for first, second in zip(spots, spots[1:]):
+            if "c" not in tail[second:]:
+                break
+            if second - first - 1 != 2:
+                raise TestFailure(f"{second - first - 1} copies between two results in "
+                                  f"{classes}, weights give 2")
+            checked += 1
+        if checked < 2:
+            raise TestFailure(f"class order {classes} leaves too few rounds to check")
