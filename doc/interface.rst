@@ -599,7 +599,7 @@ point never causes a re-send, and one more than ``resend_interval x 256``
 cycles after it always does. An interval of 0 allows a re-send on every
 retransmission.
 
-Copies and re-sends go through the copy queue (section 11). Neither spawns a
+Copies and re-sends go through the copy queue (section 11.2). Neither spawns a
 "sent" op nor changes the slot's state or deadline. An upward re-send is
 discarded without a count when its slot has accepted the parent's result
 before the re-send's last row is read, because the result overwrites the rows
