@@ -379,7 +379,7 @@ unicast copy       a contribution from child *c* finds its slot in HOLD before
                    *c* has proved receipt
 notification       a chunk is aborted by a timeout, a poison or a framing error
 late notification  a contribution finds its chunk released with an abort or
-                   expiry mark (section 8.6)
+                   expiry mark (section 8.6), or is stale (section 8.1)
 copy error         a word of a unicast copy is read with an uncorrectable error
 =================  ============================================================
 
@@ -395,7 +395,8 @@ Code  Reason     Cause
 3     FRAMING    framing error in an accepted packet of the chunk
 4     EXPIRED    HOLD deadline passed before every child proved receipt
 5     ECC_COPY   uncorrectable ECC error while reading a unicast copy
-6     STALE      contribution of a lap older than the one its map copy holds
+6     STALE      contribution of a chunk outside the age window, older than the
+                 chunk at its map copy, or of another chunk in the same lap
 ====  =========  ===============================================================
 
 Codes 4, 5 and 6 appear only in unicast notifications.
@@ -452,16 +453,40 @@ taken modulo 2^32:
 Each position has two copies, so chunks *S* and ``S + W`` never share a copy,
 and chunks *S* and ``S + 2W`` use the same copy in consecutive laps. A copy is
 UNUSED, OWNED (slot and lap) or RELEASED (lap and mark). After reset, after a
-create and after an epoch flip every copy of the group is UNUSED.
+create and after an epoch flip every copy of the group is UNUSED. An owned
+slot holds the full 32-bit sequence of its chunk.
 
-The outcome of a header at its own copy is given below, where ``d = (L - Ls)
-mod 16`` and ``Ls`` is the lap stored in the copy.
+Each position of a group also keeps its newest chunk *N*. This is the newest
+sequence, in serial-number order, for which a slot was allocated at that
+position since the group's create or its last epoch flip. *N* is invalid after
+reset, a create and a flip, and the first allocation at the position makes it
+valid. Chunk *S* is older than *N* when ``(N - S) mod 2^32`` lies in
+``[1, 2^31)``.
+
+Before its copy is consulted, a header is checked against the age window of
+its position. While *N* is valid, a header of chunk *S* with
+``(N - S) mod 2^32`` in ``[2W, 2^31)`` is stale whatever its lap. A
+contribution is then dropped as STALE_CHUNK and answered with a STALE late
+notification, and a parent's result is dropped as RESULT_UNEXPECTED. No
+correct child sends such a chunk, because a child sends ``S + W`` only after
+it has received the result of *S*, and ``S + 2W`` is allocated only after
+every child has contributed to ``S + W``. The window is kept per position
+because the positions advance independently, so one position can wait for a
+lost contribution while another runs many chunks ahead.
+
+A header inside the age window then meets its own copy as listed below, where
+``d = (L - Ls) mod 16`` and ``Ls`` is the lap stored in the copy. At an OWNED
+copy with ``d = 0`` the header's sequence is compared with the slot's before
+the slot state decides, so a header of another chunk never reaches the slot.
 
 =========  ========  ========================================  ===================
 Copy       d         Contribution (R clear)                    Parent's result
 =========  ========  ========================================  ===================
 UNUSED     any       allocate                                  RESULT_UNEXPECTED
-OWNED      0         slot state decides (section 8.2)          slot state decides
+OWNED      0, same   slot state decides (section 8.2)          slot state decides
+           sequence
+OWNED      0, other  STALE_CHUNK, and a STALE late             RESULT_UNEXPECTED
+           sequence  notification
 OWNED      1 to 7    NO_SLOT (previous chunk still held)       RESULT_UNEXPECTED
 OWNED      8 to 15   STALE_CHUNK, and a STALE late             RESULT_UNEXPECTED
                      notification
@@ -481,8 +506,9 @@ after its copy had moved on learns that it can go on.
 An allocation is refused with DRAINING when the group is DRAINING, and with
 NO_SLOT when the used count has reached the quota or no slot is free. A
 successful allocation takes a free slot, makes the copy OWNED with the slot
-and lap, increments the used count, and puts the slot in ACCUM with the
-contribution's child recorded.
+and lap, stores the chunk's sequence in the slot, increments the used count,
+and puts the slot in ACCUM with the contribution's child recorded. It also
+makes *S* the newest chunk of its position unless *N* is valid and newer.
 
 8.2  Slot States
 ----------------
@@ -535,8 +561,9 @@ The T flag of an incoming header changes no decision. It is only counted.
 ------------------------
 
 A contribution for chunk *S* from child *c* proves receipt of chunk ``S - W``
-when the other copy at its position is OWNED with the lap of ``S - W``. It
-then clears *c*'s bit in that slot if the slot is in COMPLETING or HOLD, and
+when the other copy at its position is OWNED and its slot holds exactly the
+sequence ``S - W``. A slot of the same lap that holds another chunk is left
+alone. The receipt then clears *c*'s bit in that slot if the slot is in COMPLETING or HOLD, and
 has no effect in any other state. This happens also when the contribution
 itself is dropped by a check after check 10 of section 9.2, so a
 contribution dropped as NO_SLOT, DRAINING, DUPLICATE, STALE_CHUNK, MISMATCH
@@ -572,8 +599,12 @@ point never causes a re-send, and one more than ``resend_interval x 256``
 cycles after it always does. An interval of 0 allows a re-send on every
 retransmission.
 
-Copies and re-sends go through the copy queue (section 11). Neither spawns a
-"sent" op nor changes the slot's state or deadline.
+Copies and re-sends go through the copy queue (section 11.2). Neither spawns a
+"sent" op nor changes the slot's state or deadline. An upward re-send is
+discarded without a count when its slot has accepted the parent's result
+before the re-send's last row is read, because the result overwrites the rows
+that the re-send would carry. A packet never leaves with rows of two
+different sums.
 
 8.5  Timeouts
 -------------
@@ -632,8 +663,19 @@ re-send request, release and expiry carries the generation under which it was
 issued, and is ignored when it no longer matches the slot's. As a result, the
 rows of a packet that paused mid-stream never land in a slot after it has been
 released, and a completion row that arrives after a release never makes the
-slot's result pending. A result, copy or re-send whose slot is released before
-its last row has been read is discarded without a count.
+slot's result pending. The generation of the packet whose rows are being
+written is compared on every cycle, not only when a row arrives, so once its
+slot's generation has changed the rest of the packet is discarded, even if the
+8-bit generation later returns to the same value. A result, copy or re-send
+whose slot is released before its last row has been read is discarded without
+a count.
+
+A copy or re-send request also carries the group and the chunk sequence of its
+chunk. When the result builder reads the slot, the request is discarded without
+a count unless its group, sequence and generation all equal those of the
+slot's current chunk. The comparison is made after the last row has been read,
+so a request never reads another chunk however long it waited, including past
+a wrap of the generation.
 
 
 9  Header Decisions and Drops
@@ -663,7 +705,8 @@ Code  Name                 Cause                                                
 11    DRAINING             allocation refused because the group is draining             GRP_DROPS
 12    GROUP_ABORTING       group ABORTING                                               GRP_DROPS
 13    DUPLICATE            child already seen (section 8.2)                             GRP_DROPS
-14    STALE_CHUNK          chunk released or of an older lap                            GRP_DROPS
+14    STALE_CHUNK          chunk released, outside the age window, or not the chunk     GRP_DROPS
+                           held at its copy
 15    RESULT_AT_ROOT       R set at a root group                                        GRP_DROPS
 16    RESULT_UNEXPECTED    R set and the chunk's slot is not in WAIT_PARENT             GRP_DROPS
 17    MISMATCH             opcode, dtype or length differs from the chunk's             GRP_DROPS
@@ -695,8 +738,9 @@ gives the reason.
 9.  epoch (STALE_EPOCH)
 10. child, for contributions only (BAD_CHILD)
 11. R at a root group (RESULT_AT_ROOT)
-12. window map (section 8.1): NO_SLOT, DRAINING, STALE_CHUNK or
-    RESULT_UNEXPECTED
+12. window map (section 8.1): the age window first, then the copy state and
+    the sequence held in the slot (NO_SLOT, DRAINING, STALE_CHUNK or
+    RESULT_UNEXPECTED)
 13. chunk match (MISMATCH)
 14. slot state (section 8.2): DUPLICATE, RETRANSMIT_ANSWERED, STALE_CHUNK or
     RESULT_UNEXPECTED
@@ -787,22 +831,76 @@ two rows.
 
 The engine has three classes of output: new results (upward partials and
 downward results), copies (unicast copies and upward re-sends) and
-notifications (notifications, late notifications and copy errors). A weighted
-round robin picks the class of the next packet. Each class that has a packet
-waiting may send up to its weight in packets in turn, in the order results,
-copies, notifications, and a class with nothing waiting is skipped. The
-weights are in ``WRR_WEIGHTS``, and a weight of 0 counts as 1.
+notifications (notifications, late notifications and copy errors). Packets
+leave ``m_axis`` whole and in the order in which their class was decided.
 
-Within the results class the order of different slots is free. Copies and
-notifications leave in the order of their requests. A pending new result is
-one bit per slot, so it can never be lost or overflow. Copy requests wait in
-a 16-entry copy queue that holds at most two entries per group. A request
-for a (slot, port) pair that is already waiting is merged with it without a
-count. A request that finds the queue full or its group at two entries is
-dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED event.
-Notifications wait in a 32-entry queue, and a notification that finds it full
-is dropped, counted in ``NOTIFY_DROPS`` and recorded as a NOTIFY_DROPPED
+11.1  Weighted Round Robin
+--------------------------
+
+A weighted round robin decides the class of each next packet. A new result or
+a copy is decided when the result builder starts to read its slot, and a
+notification when it leaves the notification queue. What the builder reads
+next therefore follows the weights, and the weights can be seen on
+``m_axis``. A class is backlogged while it has a pending result, a queued
+copy request or a queued notification. Each backlogged class may take up to
+its weight in decisions in turn, in the order results, copies, notifications,
+and a class that is not backlogged when its turn comes is passed over. The
+weights ``w_r``, ``w_c`` and ``w_n`` are in ``WRR_WEIGHTS``, and a weight of 0
+counts as 1.
+
+While all three classes stay backlogged, each round sends ``w_r`` results,
+then ``w_c`` copies, then ``w_n`` notifications. The share of the packets that
+each class then receives is given below. It holds exactly over any whole
+number of rounds, and over any window of packets the count of each class is
+within one round of its share.
+
+=============  =========================
+Class          Share of packets
+=============  =========================
+results        w_r / (w_r + w_c + w_n)
+copies         w_c / (w_r + w_c + w_n)
+notifications  w_n / (w_r + w_c + w_n)
+=============  =========================
+
+A pending result waits for at most ``w_c`` copies and ``w_n`` notifications
+per round, however many retransmissions other groups send. A copy or re-send
+that is discarded after its read (section 8.7) has used its turn and sends
+nothing.
+
+Pending results are picked in rotation over the slot numbers, starting after
+the slot picked last. A slot whose result is pending is picked before more
+than ``SLOTS - 1`` other new results are picked. Within that bound the order
+of different slots is free.
+
+11.2  Copy and Notification Queues
+----------------------------------
+
+Copies and notifications leave in the order of their requests. A pending new
+result is one bit per slot, so it can never be lost or overflow. Copy requests
+wait in a 16-entry copy queue that holds at most two entries per group. A
+request for a (slot, port) pair that is already waiting is merged with it
+without a count. A request that finds the queue full or its group at two
+entries is dropped, counted in ``COPY_DROPS`` and recorded as a COPY_DROPPED
 event.
+
+A notification counts against the 32-entry notification queue from its
+request until its beat has been accepted on ``m_axis``, including the time it
+waits in egress after leaving the queue. A request that finds 32
+notifications counted is dropped, counted in ``NOTIFY_DROPS`` and recorded as
+a NOTIFY_DROPPED event. The place of a notification whose beat is accepted in
+one cycle is free for a request from the next cycle on. With ``m_axis`` held
+and no notification outstanding, the first 32 notifications requested are
+kept and leave in request order when ``m_axis`` resumes.
+
+11.3  Output Stage
+------------------
+
+Every ``m_axis`` output is driven from a register. A beat taken from the
+packet buffers while ``m_axis`` stalls waits in a one-beat skid register, and
+the packet buffers are read on registered state only, so ``m_axis_tready``
+reaches no internal RAM in the cycle it arrives. While ``m_axis_tready`` is
+held high, one beat is sent per cycle for as long as beats are ready,
+including from one packet to the next.
 
 ``s_axis_tready`` never depends on ``m_axis_tready``. When egress is held,
 results stay pending in their slots, new contributions that need a slot are
@@ -921,26 +1019,53 @@ disabled timeout can last until an abort.
 ---------------------------------
 
 Commands leave the queue in push order. A group has at most one command
-running. A command for a group that has a command running waits in a parking
-buffer of 8 entries shared by all groups, so it does not hold up commands to
-other groups, and the group's parked commands start in push order when the
-running one completes. Up to 16 commands run at once, each in its own
-context. When no context is free, the queue head waits. The queue head also
-waits while the completion queue has no room for the completion of every
-command that has left the queue and not completed.
+running. Up to 16 commands run at once, each in its own context. When no
+context is free, the queue head waits. The queue head also waits while the
+completion queue has no room for the completion of every command that has
+left the queue and not completed.
+
+A command whose group has a command running is handled as listed below. A
+running MODIFY or RETIRE is draining once its first op has been answered with
+OK, and a running ABORT is draining from the start.
+
+====================================================  =======================
+Group of the command at the queue head                Action
+====================================================  =======================
+has commands parked                                   parks
+runs a draining MODIFY, RETIRE or ABORT               parks
+runs a CREATE or SET_QUOTA                            waits at the queue head
+runs a MODIFY or RETIRE whose first op is unanswered  waits at the queue head
+====================================================  =======================
+
+The parking buffer has 8 entries shared by all groups, so a long drain does
+not hold up commands to other groups. A parked command keeps its entry until
+it starts, and the group's parked commands start in push order when the
+running one completes. A command that waits at the queue head is taken again
+through the table once the first op of the running command has been answered,
+and it starts if that command has completed. The wait is as long as that one
+op, so the queue head never waits for a drain. A burst of commands to one
+group that would each complete at once alone therefore completes in push
+order, each with its own status, and none completes with BUSY however long
+the burst.
 
 Commands to one group complete in push order, with three exceptions:
 
-* An abort does not park. Its group's running and parked commands complete
-  with ABORTED when it starts, and the abort completes after its walks.
-  Commands pushed after the abort park behind it.
-* A command that must park while the parking buffer is full completes at once
-  with BUSY.
+* An abort does not park or wait at the queue head. Its group's running and
+  parked commands complete with ABORTED when it starts, and the abort
+  completes after its walks. Commands pushed after the abort park behind it.
+* A command that must park while all 8 entries of the parking buffer are in
+  use completes at once with BUSY. This is the only case of BUSY.
 * An abort of a group that is already ABORTING completes at once with
   BAD_STATE.
 
 Commands to different groups run in parallel, and the order of their
 completions is free.
+
+A command completes BUSY only when it has to wait behind an earlier command or
+a drain of its group and the parking buffer is full. A command that would
+complete at once alone (a set quota, or a command with a bad status) never
+completes BUSY because an earlier command to its group is still in flight.
+It waits and completes in push order with its own status.
 
 12.5  Walks and the Abort Bound
 -------------------------------
@@ -1016,6 +1141,8 @@ Address    Name               Access   Reset       Content
                                                    [27:18] group, 0 when empty
 0x074      EVENT1             RO       0x00000000  oldest event record: chunk sequence
 0x078      EVENT_POP          WO       -           removes the oldest event record
+0x07C      EVENT2             RO       0x00000000  oldest event record: [15:0] destination,
+                                                   [16] multicast
 0x080      ERR_INJECT         RW       0x00000000  [0] arm, [1] two bits, [7:2] bit A,
                                                    [13:8] bit B, [19:14] lane
 0x090      COUNTER_GROUP      RW       0x00000000  [15:0] group shown at 0x094 to 0x0A4
@@ -1095,8 +1222,25 @@ Code  Name                 Recorded when                                       C
 8     NOTIFY_DROPPED       a notification is dropped                           none
 ====  ===================  ==================================================  ==========
 
+The fields of the oldest record are listed below. All three registers read 0
+when the queue is empty.
+
+========  =====  ==============================================================
+Register  Bits   Field
+========  =====  ==============================================================
+EVENT0    7:0    code
+EVENT0    17:8   slot, 0 in a NOTIFY_DROPPED record
+EVENT0    27:18  group
+EVENT1    31:0   chunk sequence
+EVENT2    15:0   destination of a NOTIFY_DROPPED record, 0 in other records
+EVENT2    16     1 when that destination is a multicast group
+========  =====  ==============================================================
+
 A record holds the slot, group and chunk sequence concerned. A NOTIFY_DROPPED
-record holds slot 0, because a notification request carries no slot.
+record holds slot 0, because a notification request carries no slot. It
+identifies the lost notification by its group, chunk sequence and destination
+(the multicast group of a notification or the port of a late notification, as
+``m_axis_tuser`` would have carried it).
 
 
 15  Concurrent Requests
@@ -1123,7 +1267,7 @@ testbench must accept both.
        does not. In between the order is free. A modify's flip splits the
        headers the same way into old and new epoch. A command waits until
        every header accepted before its ``CMD_PUSH`` write has been decided,
-       at most the 32 headers that the header queue holds. With the command
+       at most the 8 headers that wait for issue (section 15.1). With the command
        queue otherwise empty and no header waiting, a modify, retire or abort
        marks its group DRAINING or ABORTING within 64 cycles of the
        ``CMD_PUSH`` write response.
@@ -1142,6 +1286,10 @@ testbench must accept both.
      - The packet is sent whole if its last row was read before the release
        executed, and discarded otherwise. A mixed or partial packet never
        leaves.
+   * - an upward re-send and the parent's result on one slot
+     - The re-send is sent with the partial if its last row was read before
+       the result was accepted, and discarded without a count otherwise. The
+       downward result always carries the parent's values.
    * - a parent's result and a WAIT_PARENT expiry
      - The first op decides. If the result is first the chunk completes. If
        the expiry is first the chunk is aborted and the result is dropped as
@@ -1172,6 +1320,33 @@ after it, so a header that follows closely can be decided before them. A
 correct worker never depends on that order, because it waits for a result
 before it sends the next chunk at the same position.
 
+15.1  Header Decision Lag
+-------------------------
+
+Headers share the op pipeline with spawned ops (receipt acks, releases, sent
+and poison ops), which are issued first, and with background ops. The
+pipeline issues one op every 2 cycles. When it falls behind, ingress holds
+``s_axis_tready`` low on a header beat while 8 accepted headers wait for
+issue, so the lag of a header cannot grow with a long burst of short packets.
+
+The lag of a header is counted from the clock edge at which ``s_axis`` takes
+its header beat to the edge at which its decision is registered. It is 7
+cycles when nothing waits, and at most 104 cycles while every accepted packet
+spawns at most its receipt ack and one release and sent op, ``m_axis`` is not
+held, and no background op waits. The bound is made up of the terms below.
+
+==========================================================  ======
+Term                                                        Cycles
+==========================================================  ======
+8 waiting headers, each with its ack, release and sent op   64
+16 spawned ops already queued (the spawn queue depth)       32
+issue and decision pipeline                                 8
+==========================================================  ======
+
+A backlog of sent ops after ``m_axis`` has been held, or the releases of an
+abort walk, can hold a header longer, because spawned ops are issued first.
+Ingress still admits no ninth waiting header in that case.
+
 
 16  Reset and Initialization
 ============================
@@ -1201,7 +1376,8 @@ opens if ``CTRL.ingress_enable`` is set.
 17  Performance Targets
 =======================
 
-The targets below are measured by the tests at the default build.
+The targets below are measured by the tests at the default build
+(``make test``, modules ``test_traffic`` and ``test_header_lag``).
 
 .. list-table::
    :header-rows: 1
@@ -1223,6 +1399,12 @@ The targets below are measured by the tests at the default build.
        groups
    * - every result bit-exact with the transaction model
      - all traffic, summed in the arrival order of section 6.1
+   * - one-row packets back to back taken at one packet per 4 cycles, and at
+       one packet per ``2 x n`` cycles when that is longer
+     - ``n`` is the number of ops per packet, which is its header plus its
+       share of the receipt acks, releases and sent ops it causes
+   * - header decision lag at most 104 cycles
+     - the one-row traffic above, under the conditions of section 15.1
 
 Groups are isolated from each other only while the quotas of the running
 groups sum to at most ``SLOTS``. A group at full rate holds ``W + 1`` slots,
@@ -1232,13 +1414,13 @@ and up to ``2W`` while its workers are skewed.
 18  Known Limits
 ================
 
-* The generation is 8 bits and changes twice per reuse of a slot. A packet
-  paused mid-stream while its slot is released and reallocated 128 times could
-  pass the generation check and add its remaining rows to another chunk.
-* The lap is 4 bits, so a contribution is judged correctly only while its
-  chunk is at most 8 laps (``16 W`` chunks) older than the chunk at its
-  copy. An older one can be refused as NO_SLOT, open a slot for its old chunk,
-  or be accumulated into the current chunk.
+* The lap is 4 bits. Older chunks are judged by the age window and the
+  sequence held in the slot, so the lap only has to order chunks no more than
+  8 laps (``16 W`` chunks) ahead of the newest chunk of its position. A
+  correct child is never more than ``W`` chunks ahead of it. A contribution
+  further ahead can allocate a slot and move the newest chunk of its position
+  forward, after which the chunks of that position are dropped as STALE_CHUNK
+  until the group's next epoch.
 * A chunk that was aborted cannot be reopened in the same epoch.
 * Notifications go down only. A parent is not told that an inner engine has
   aborted a chunk and ends that chunk by its own timeout.

@@ -81,6 +81,7 @@ package sbr_pkg;
   localparam int EVENT_QUEUE_DEPTH = 32;
   localparam int CMD_WORDS = 5;
   localparam int PACKET_CREDITS = 32;
+  localparam int HDR_WAIT_LIMIT = 8;
   localparam int EVT_SOURCES = 6;
   localparam int AXIL_ADDR_W = 12;
 
@@ -541,6 +542,8 @@ package sbr_pkg;
     event_code_e        fault;
     logic [SLOT_W-1:0]  slot;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } cnt_evt_t;
 
   typedef struct packed {
@@ -548,6 +551,8 @@ package sbr_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [GROUP_W-1:0] group;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } event_rec_t;
 
   typedef enum logic [1:0] {

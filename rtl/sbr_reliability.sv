@@ -39,6 +39,7 @@ module sbr_reliability
     output logic      notify_valid,
     input  logic      notify_ready,
     output pkt_meta_t notify,
+    input  logic      notify_credit,
 
     output logic     evt_valid,
     output cnt_evt_t evt
@@ -267,7 +268,8 @@ module sbr_reliability
       .second_drop (bld_notify_drop),
       .out_valid   (notify_valid),
       .out_ready   (notify_ready),
-      .out         (notify)
+      .out         (notify),
+      .credit      (notify_credit)
   );
 
   // ==========================================================================
@@ -300,8 +302,12 @@ module sbr_reliability
     drop_evt[0].seq   = copy_req.meta.seq;
     drop_evt[1].group = notify_req.group;
     drop_evt[1].seq   = notify_req.seq;
+    drop_evt[1].mcast = notify_req.mcast;
+    drop_evt[1].dest  = notify_req.dest;
     drop_evt[2].group = bld_notify.group;
     drop_evt[2].seq   = bld_notify.seq;
+    drop_evt[2].mcast = bld_notify.mcast;
+    drop_evt[2].dest  = bld_notify.dest;
   end
 
   always_comb begin

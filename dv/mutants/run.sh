@@ -103,26 +103,14 @@ PY
       module=${module%%::*}
       module=${module%.py}
       timeout "$row_limit" python3 dv/mutants/top_row.py "$copy" "$module" $filter >> "$log" 2>&1
-      status=$?
-      case $status in
-        0) result=survived ;;
-        1) result=killed ;;
-        124) result=timeout ;;
-        *) result=not-run ;;
-      esac
+      result=$(outcome $?)
       ;;
     dv/unit/*)
       local target=${test%%::*}
       local select=()
       case $test in *::*) select=(-k "${test#*::}") ;; esac
       (cd "$copy" && timeout "$row_limit" python3 -m pytest -x -q -p no:cacheprovider "$target" "${select[@]}") >> "$log" 2>&1
-      status=$?
-      case $status in
-        0) result=survived ;;
-        1) result=killed ;;
-        124) result=timeout ;;
-        *) result=not-run ;;
-      esac
+      result=$(outcome $?)
       ;;
     *)
       echo "unknown test $test" >> "$log"
@@ -135,6 +123,16 @@ PY
     result=killed-but-waived
   fi
   finish_row "$id" "$file:$line" "$result" "$start"
+}
+
+# Exit status of a simulation run: 1 is a failing check
+outcome() {
+  case $1 in
+    0) echo survived ;;
+    1) echo killed ;;
+    124) echo timeout ;;
+    *) echo not-run ;;
+  esac
 }
 
 finish_row() {

@@ -347,11 +347,17 @@ class SbrTest(uvm_test):
     async def check_events_queue(self):
         expected = Counter(self.model.events)
         records = await self.csr.events()
-        seen = Counter((code, group, seq) for code, group, seq, _slot in records)
-        if len(self.model.events) > 32:
-            if len(records) != 32:
+        seen = Counter((code, group, seq) for code, group, seq, _slot, _dest in records)
+        stray = [record for record in records
+                 if record[0] != regs.EV_NOTIFY_DROPPED and record[4] != 0]
+        if stray:
+            return [f"EVENT2 not 0 in records {stray}"]
+        maybe = Counter(self.model.maybe_events)
+        if len(self.model.events) + len(self.model.maybe_events) > 32:
+            if len(records) != 32 and len(self.model.events) >= 32:
                 return [f"event queue holds {len(records)} records, model overflowed"]
             return []
-        if seen != expected:
-            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"]
+        if expected - seen or seen - expected - maybe:
+            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"
+                    f" and perhaps {sorted(maybe.items())}"]
         return []

@@ -298,27 +298,51 @@ class NotifyOverflow(SbrTest):
         await self.drained(2 * TICK + self.config.slots + 400)
         dropped = await self.csr.read32(regs.NOTIFY_DROPS)
         status = await self.csr.read32(regs.INT_STATUS)
-        self.env.egress.sink.pause = False
-        await self.drained(1000)
-        self.report("notifications dropped", dropped)
         # the one notification already offered on the held m_axis is no longer queued
         if dropped not in (2 * chunks - 32, 2 * chunks - 33):
             raise TestFailure(f"NOTIFY_DROPS {dropped} with egress held, expected "
                               f"{2 * chunks - 33} or {2 * chunks - 32}")
         if not status & regs.INT_EVENT_OVERFLOW:
             raise TestFailure(f"INT_STATUS 0x{status:x}: no EVENT_OVERFLOW after 48 records")
-        notices = self.seen(kind="notify")
-        if len(notices) + dropped != 2 * chunks:
-            raise TestFailure(f"{len(notices)} notifications left and {dropped} dropped for "
-                              f"{2 * chunks} expiries")
         records = await self.csr.events()
-        codes = sorted({code for code, _g, _s, _slot in records})
+        codes = sorted({code for code, _g, _s, _slot, _d in records})
         if len(records) != 32 or not set(codes) <= {regs.EV_TIMEOUT, regs.EV_NOTIFY_DROPPED}:
             raise TestFailure(f"{len(records)} event records with codes {codes}")
-        for group in (11, 12):
+
+        # With the queue still full and the records read, four more expiries of
+        # group 11 and a late notification of group 12 are dropped and recorded
+        extra = 4
+        late_port = 5
+        for seq in range(chunks, chunks + extra):
+            self.send(11, seq, 0, P)
+        self.send(12, chunks - 1, 1, P, port=late_port)
+        await self.drained(2 * TICK + self.config.slots + 400)
+        total = await self.csr.read32(regs.NOTIFY_DROPS)
+        if total != dropped + extra + 1:
+            raise TestFailure(f"NOTIFY_DROPS {total} after {extra + 1} more notifications "
+                              f"with the queue full, expected {dropped + extra + 1}")
+        records = await self.csr.events()
+        found = sorted((group, seq, slot, destination)
+                       for code, group, seq, slot, destination in records
+                       if code == regs.EV_NOTIFY_DROPPED)
+        expected = sorted([(11, seq, 0, regs.event_destination(1, 0x4000 + 11))
+                           for seq in range(chunks, chunks + extra)] +
+                          [(12, chunks - 1, 0, regs.event_destination(0, late_port))])
+        if found != expected:
+            raise TestFailure(f"NOTIFY_DROPPED records (group, seq, slot, EVENT2) {found}, "
+                              f"expected {expected}")
+
+        self.env.egress.sink.pause = False
+        await self.drained(1000)
+        self.report("notifications dropped", total)
+        notices = self.seen(kind="notify") + self.seen(kind="late")
+        if len(notices) + total != 2 * chunks + extra + 1:
+            raise TestFailure(f"{len(notices)} notifications left and {total} dropped for "
+                              f"{2 * chunks + extra + 1} requests")
+        for group, errors in ((11, chunks + extra), (12, chunks)):
             values = await self.csr.group_counters(group)
-            if values["errors"] != chunks:
-                raise TestFailure(f"g{group} GRP_ERRORS {values['errors']}, expected {chunks}")
+            if values["errors"] != errors:
+                raise TestFailure(f"g{group} GRP_ERRORS {values['errors']}, expected {errors}")
 
 
 @pyuvm.test()
@@ -389,3 +413,89 @@ class SentOpFindsItsSlot(SbrTest):
             raise TestFailure(f"copies: g{gone} {len(self.seen(gone, 0, 'copy'))}, "
                               f"g{held} {len(self.seen(held, 0, 'copy'))}")
 
+
+
+@pyuvm.test()
+class HeldResultsLeaveAtFullRate(SbrTest):
+    """Results built behind a held m_axis leave one beat per cycle once tready stays high."""
+
+    async def body(self):
+        groups = range(6)
+        payload = P * 8
+        for group in groups:
+            await self.create(group, children=2, window_log2=0, quota=2)
+        self.env.egress.sink.pause = True
+        for group in groups:
+            self.send(group, 0, 0, payload)
+            self.send(group, 0, 1, payload)
+        await self.drained(300)
+        self.env.egress.sink.pause = False
+        await self.drained(600)
+        await self.settle()
+        results = sorted(self.seen(kind="down"), key=lambda packet: packet.note["start"])
+        if len(results) != len(groups):
+            raise TestFailure(f"{len(results)} results left, expected {len(groups)}")
+        beat_bytes = self.config.beat_bytes
+        beats = 0
+        for index, packet in enumerate(results):
+            want = 1 + -(-packet.length // beat_bytes)
+            taken = packet.note["end"] - packet.note["start"] + 1
+            if taken != want:
+                raise TestFailure(f"result {index} took {taken} cycles for {want} beats")
+            if index and packet.note["start"] != results[index - 1].note["end"] + 1:
+                raise TestFailure(f"gap of {packet.note['start'] - results[index - 1].note['end'] - 1}"
+                                  f" cycles before result {index}")
+            beats += want
+        span = results[-1].note["end"] - results[0].note["start"] + 1
+        self.report("beats per cycle after the hold", f"{beats}/{span}")
+
+
+@pyuvm.test()
+class WeightsSeenOnEgress(SbrTest):
+    """With results and copies both waiting, m_axis sends one result per two copies."""
+
+    async def body(self):
+        copy_groups = range(0, 6)
+        result_groups = range(8, 14)
+        await self.csr.write32(regs.WRR_WEIGHTS, 0x00010201)
+        for group in (*copy_groups, *result_groups):
+            await self.create(group, children=2, window_log2=0, quota=2)
+        for group in copy_groups:
+            self.send(group, 0, 0, P)
+            self.send(group, 0, 1, P)
+        await self.drained(300)
+        await self.settle()
+        self.env.egress.sink.pause = True
+        for group in copy_groups:
+            for child in (0, 1):
+                self.send(group, 0, child, P, retransmit=1, port=0x40 + 2 * group + child)
+        for group in result_groups:
+            self.send(group, 0, 0, P)
+            self.send(group, 0, 1, P)
+        await self.drained(300)
+        self.env.egress.sink.pause = False
+        await self.drained(600)
+        await self.settle()
+        copies = self.seen(kind="copy")
+        results = [p for p in self.seen(kind="down") if p.header.group in result_groups]
+        if len(copies) != 2 * len(copy_groups) or len(results) != len(result_groups):
+            raise TestFailure(f"{len(copies)} copies and {len(results)} results left")
+        order = sorted([(p.note["start"], "c") for p in copies] +
+                       [(p.note["start"], "r") for p in results])
+        classes = "".join(kind for _start, kind in order)
+        self.report("class order", classes)
+        # The first three reads were decided while m_axis was held and the
+        # backlog was still forming. From then on both classes wait until
+        # one runs out, so two results stand exactly two copies apart.
+        tail = classes[3:]
+        spots = [index for index, kind in enumerate(tail) if kind == "r"]
+        checked = 0
+        for first, second in zip(spots, spots[1:]):
+            if "c" not in tail[second:]:
+                break
+            if second - first - 1 != 2:
+                raise TestFailure(f"{second - first - 1} copies between two results in "
+                                  f"{classes}, weights give 2")
+            checked += 1
+        if checked < 2:
+            raise TestFailure(f"class order {classes} leaves too few rounds to check")
