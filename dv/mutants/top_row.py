@@ -33,6 +33,7 @@ build_dir = root / "build" / "row"
 test_dir = build_dir / "run"
 test_dir.mkdir(parents=True, exist_ok=True)
 results = test_dir / "results.xml"
+results.unlink(missing_ok=True)
 defines = test_top.BUILDS["small"]
 seed = test_top.SEEDS["small"]
 
@@ -75,11 +76,10 @@ try:
         log_file=str(test_dir / "sim.log"),
         test_filter=args.filter,
     )
-except SystemExit:
-    pass
-except Exception as error:
-    print(f"simulation did not run: {error}")
-    sys.exit(NOT_RUN)
+except (SystemExit, RuntimeError) as error:
+    # An assertion stops the simulator with a nonzero status; the results
+    # file still names the failing cases
+    print(f"simulator ended: {error}")
 
 if not results.exists():
     print("no results file")
