@@ -8,10 +8,15 @@ RTL_F        := rtl/sbr.f
 TOP          := sbr_top
 BUILD        := build
 
-# Shipped builds: full size and the smallest one
-BUILDS       := default small
-DEFS_default :=
-DEFS_small   := SBR_STREAM_BITS=512 SBR_SLOTS=64 SBR_GROUPS=16 SBR_MAX_CHILDREN=4
+# Builds and their defines come from the build table, which the top-level tests read too
+BUILD_TABLE  := builds.txt
+hash         := \#
+BUILDS       := $(shell awk '/^$(hash)/ || !NF {next} seen++ {print $$1}' $(BUILD_TABLE))
+build_defs    = $(shell awk -v build=$(1) '/^$(hash)/ || !NF {next} \
+                  !seen++ {for (i = 2; i <= NF; i++) define[i] = $$i; next} \
+                  $$1 == build {for (i = 2; i <= NF; i++) if ($$i != "-") print define[i] "=" $$i}' \
+                  $(BUILD_TABLE))
+$(foreach b,$(BUILDS),$(eval DEFS_$(b) := $(call build_defs,$(b))))
 
 define newline
 
@@ -23,7 +28,7 @@ endef
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each shipped build
+# Lint: Verilator -Wall and slang on every build of the table
 # ----------------------------------------------------------------------------
 
 define lint_build

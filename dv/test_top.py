@@ -3,8 +3,11 @@
 # ============================================================================
 
 import os
+import resource
 import sys
 import threading
+import time
+import zlib
 from concurrent.futures import ThreadPoolExecutor
 from xml.etree import ElementTree
 from pathlib import Path
@@ -17,27 +20,66 @@ DV = Path(__file__).resolve().parent
 ROOT = DV.parent
 BUILD = ROOT / "build" / "dv"
 
-# Two compile jobs at most; the two builds and their tests run side by side
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# ----------------------------------------------------------------------------
+# Builds and the tests each one runs
+# ----------------------------------------------------------------------------
 
-BUILDS = {
-    "full": {},
-    "small": {
-        "SBR_STREAM_BITS": 512,
-        "SBR_SLOTS": 64,
-        "SBR_GROUPS": 16,
-        "SBR_MAX_CHILDREN": 4,
-    },
-}
+def read_builds(path):
+    """Build name to its defines, from the table that the Makefile also reads."""
+    rows = [line.split() for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+    defines = rows[0][1:]
+    return {row[0]: {name: int(value) for name, value in zip(defines, row[1:]) if value != "-"}
+            for row in rows[1:]}
 
-# The full build carries the performance targets and the 1,024-bit datapath; every other
-# module runs on the small build, where the initialization sweep is short.
-FULL_ONLY = ["test_traffic", "test_review_latency"]
+
+BUILDS = read_builds(ROOT / "builds.txt")
 ALL_MODULES = sorted(path.stem for path in (DV / "tests_top").glob("test_*.py"))
-MODULES = {
-    "full": [m for m in FULL_ONLY if m in ALL_MODULES] + ["test_datapath"],
-    "small": [m for m in ALL_MODULES if m not in FULL_ONLY],
+
+# Every build carries every operation and type at a root and an inner node, the four
+# commands, loss with retransmissions and copies, timeouts, and its widest group.
+EVERY_BUILD = {
+    "test_datapath": ["OpsTypesRoot", "OpsTypesInner"],
+    "test_commands": ["ModifyUnderTraffic", "QuotaCut", "AbortBound"],
+    "test_reliability": ["RandomLoss", "RetransmitCopy", "Timeouts",
+                         "RetireWithParentOutstanding"],
+    "test_children": None,
 }
+
+# Corner cases of the requirements, also run at the 1,024-bit middle build
+CORNER_CASES = {
+    "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
+    "test_commands": ["QuotaCut"],
+    "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors"],
+}
+
+# The performance targets are measured at the default build only
+PERFORMANCE = {
+    "test_traffic": None,
+    "test_review_latency": None,
+    "test_datapath": ["SameSlotFull"],
+}
+
+
+def merge(*plans):
+    """Union of test plans; None stands for every test of the module."""
+    merged = {}
+    for plan in plans:
+        for module, tests in plan.items():
+            if (module in merged and merged[module] is None) or tests is None:
+                merged[module] = None
+            else:
+                merged[module] = sorted(set(merged.get(module, [])) | set(tests))
+    return merged
+
+
+# The small build runs every test except those of the performance targets
+PLANS = {name: EVERY_BUILD for name in BUILDS}
+PLANS["full"] = merge(EVERY_BUILD, PERFORMANCE)
+PLANS["small"] = {m: None for m in ALL_MODULES if m not in ("test_traffic", "test_review_latency")}
+PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
+
+MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
 
 # SBR_ONLY=build-module[,build-module] limits a run to those cases (mutant runs)
 ONLY = [case for case in os.environ.get("SBR_ONLY", "").split(",") if case]
@@ -45,10 +87,47 @@ if ONLY:
     MODULES = {name: [m for m in modules if f"{name}-{m}" in ONLY]
                for name, modules in MODULES.items()}
 
-# Tests of a module that a build runs, as a regular expression; None runs them all
-FILTERS = {("full", "test_datapath"): "OpsTypesRoot|SameSlotFull"}
+
+def test_filter(name, module):
+    tests = PLANS[name][module]
+    return None if tests is None else r"\.(%s)$" % "|".join(tests)
+
 
 SEEDS = {"full": 1201, "small": 3407}
+
+
+def seed(name):
+    return SEEDS.get(name, zlib.crc32(name.encode()) % 10000)
+
+
+# ----------------------------------------------------------------------------
+# Parallel builds
+# ----------------------------------------------------------------------------
+
+# A full-size build peaks near BUILD_MEMORY_GB in Verilator and the C++ compiler
+BUILD_MEMORY_GB = 4
+
+
+def available_memory_gb():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) // (1 << 20)
+    except OSError:
+        pass
+    return BUILD_MEMORY_GB
+
+
+def parallel_builds(campaigns):
+    """Builds side by side and compile jobs per build, from the cores and the memory.
+
+    Simulation is single-threaded, so each core gets its own build, as far as memory
+    allows; the cores left over go to the compile jobs of each build.
+    """
+    cores = int(os.environ.get("SBR_CORES", os.cpu_count() or 1))
+    side_by_side = max(1, min(campaigns, cores, available_memory_gb() // BUILD_MEMORY_GB))
+    return side_by_side, max(1, cores // side_by_side)
+
 
 BUILD_ARGS = [
     "--assert",
@@ -99,8 +178,8 @@ def run(runner, name, module):
             test_module=module,
             build_dir=str(directory),
             test_dir=str(test_dir),
-            seed=SEEDS[name],
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEEDS[name]}"],
+            seed=seed(name),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed(name)}"],
             extra_env={
                 "SBR_DEFINES": defines,
                 "SBR_BUILD": name,
@@ -109,47 +188,71 @@ def run(runner, name, module):
             timescale=("1ns", "1ps"),
             results_xml=str(results),
             log_file=str(test_dir / "sim.log"),
-            test_filter=FILTERS.get((name, module)),
+            test_filter=test_filter(name, module),
         )
     except SystemExit:
         # Under pytest the runner exits on a failing test; the results file tells which
         pass
     total, failed = get_results(results)
-    return total, failed, failed_names(results)
+    names, failures = test_names(results)
+    wanted = PLANS[name][module]
+    missing = sorted(set(wanted) - set(names)) if wanted is not None else []
+    return total, failed, failures, missing
 
 
-def failed_names(results):
+def test_names(results):
     tree = ElementTree.parse(results)
-    return [case.get("name") for case in tree.iter("testcase")
-            if case.find("failure") is not None or case.find("error") is not None]
+    cases = list(tree.iter("testcase"))
+    failures = [case.get("name") for case in cases
+                if case.find("failure") is not None or case.find("error") is not None]
+    return [case.get("name") for case in cases], failures
 
 
-def campaign(name):
-    """Build once, then run every module of the build in turn."""
+def child_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def campaign(name, jobs):
+    """Build once, then run every module of the build in turn, timing each step.
+
+    The processor time of a step counts every child process that ended meanwhile, so it
+    belongs to this build only when the build runs alone (SBR_ONLY).
+    """
     outcome = {}
+    lines = [f"cores\t{os.environ.get('SBR_CORES', os.cpu_count())}",
+             f"compile jobs\t{jobs}", "step\twall s\tcpu s"]
+    wall, cpu = time.monotonic(), child_seconds()
     try:
         runner = build(name)
     except Exception as error:
         return {module: error for module in MODULES[name]}
+    lines.append(f"build\t{time.monotonic() - wall:.0f}\t{child_seconds() - cpu:.0f}")
     for module in MODULES[name]:
+        wall, cpu = time.monotonic(), child_seconds()
         try:
             outcome[module] = run(runner, name, module)
         except Exception as error:
             outcome[module] = error
+        lines.append(f"{module}\t{time.monotonic() - wall:.0f}\t{child_seconds() - cpu:.0f}")
+    (BUILD / name / "times.tsv").write_text("\n".join(lines) + "\n")
     return outcome
 
 
 _lock = threading.Lock()
 _futures = {}
-_executor = ThreadPoolExecutor(max_workers=len(BUILDS))
 
 
 def result(name, module):
     with _lock:
         if not _futures:
-            for build_name in BUILDS:
-                if MODULES[build_name]:
-                    _futures[build_name] = _executor.submit(campaign, build_name)
+            # Builds start in table order, so the longest campaigns head the table
+            names = [build_name for build_name in BUILDS if MODULES[build_name]]
+            side_by_side, jobs = parallel_builds(len(names))
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
+            executor = ThreadPoolExecutor(max_workers=side_by_side)
+            for build_name in names:
+                _futures[build_name] = executor.submit(campaign, build_name, jobs)
     return _futures[name].result()[module]
 
 
@@ -162,7 +265,8 @@ def test_top(name, module):
     log = BUILD / name / "runs" / module / "sim.log"
     if isinstance(outcome, Exception):
         raise AssertionError(f"{module} ({name} build) did not run: {outcome}; see {log}")
-    total, failed, names = outcome
+    total, failed, names, missing = outcome
     assert total > 0, f"{module} ran no test"
+    assert not missing, f"{module} ({name} build) has no test {', '.join(missing)}"
     assert failed == 0, (f"{failed} of {total} tests failed in {module} ({name} build): "
                          f"{', '.join(names)}; see {log}")
