@@ -18,12 +18,7 @@ build_defs    = $(shell awk -v build=$(1) '/^$(hash)/ || !NF {next} \
                   $(BUILD_TABLE))
 $(foreach b,$(BUILDS),$(eval DEFS_$(b) := $(call build_defs,$(b))))
 
-define newline
-
-
-endef
-
-.PHONY: all lint test elab formal model mutants mutants-all synth pnr clean
+.PHONY: all lint test elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal model mutants mutants-all synth pnr clean
 
 all: lint test elab
 
@@ -31,15 +26,13 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on every build of the table
 # ----------------------------------------------------------------------------
 
-define lint_build
-	@echo "lint: verilator $(1)"
-	verilator --lint-only -Wall rtl/sbr_lint.vlt $(addprefix +define+,$(DEFS_$(1))) -f $(RTL_F) --top-module $(TOP)
-	@echo "lint: slang $(1)"
-	slang --quiet $(addprefix -D ,$(DEFS_$(1))) -f $(RTL_F) --top $(TOP)
-endef
+lint: $(addprefix lint-,$(BUILDS))
 
-lint:
-	$(foreach b,$(BUILDS),$(call lint_build,$(b))$(newline))
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator $*"
+	verilator --lint-only -Wall rtl/sbr_lint.vlt $(addprefix +define+,$(DEFS_$*)) -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: slang $*"
+	slang --quiet $(addprefix -D ,$(DEFS_$*)) -f $(RTL_F) --top $(TOP)
 
 # ----------------------------------------------------------------------------
 # Test: unit and top-level cocotb tests
@@ -52,14 +45,12 @@ test:
 # Elab: Yosys reads the whole design and checks structure
 # ----------------------------------------------------------------------------
 
-define elab_build
-	@echo "elab: yosys $(1)"
-	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$(1).log -p "read_slang $(addprefix -D ,$(DEFS_$(1))) -D SYNTHESIS -f $(RTL_F) --top $(TOP); hierarchy -check -top $(TOP); proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
-endef
+elab: $(addprefix elab-,$(BUILDS))
 
-elab:
-	$(foreach b,$(BUILDS),$(call elab_build,$(b))$(newline))
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab: yosys $*"
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(addprefix -D ,$(DEFS_$*)) -D SYNTHESIS -f $(RTL_F) --top $(TOP); hierarchy -check -top $(TOP); proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at 8 slots and 4 children, and the same properties

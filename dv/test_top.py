@@ -46,7 +46,7 @@ EVERY_BUILD = {
     "test_children": None,
 }
 
-# Corner cases of the requirements, also run at the 1,024-bit middle build
+# Corner cases of the requirements, also run at both 1,024-bit builds
 CORNER_CASES = {
     "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
     "test_commands": ["QuotaCut"],
@@ -54,6 +54,7 @@ CORNER_CASES = {
 }
 
 # The performance targets are measured at the default build only
+FULL_ONLY = ("test_traffic", "test_review_latency")
 PERFORMANCE = {
     "test_traffic": None,
     "test_review_latency": None,
@@ -75,8 +76,8 @@ def merge(*plans):
 
 # The small build runs every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, PERFORMANCE)
-PLANS["small"] = {m: None for m in ALL_MODULES if m not in ("test_traffic", "test_review_latency")}
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE)
+PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 
 MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
@@ -88,7 +89,7 @@ if ONLY:
                for name, modules in MODULES.items()}
 
 
-def test_filter(name, module):
+def pattern(name, module):
     tests = PLANS[name][module]
     return None if tests is None else r"\.(%s)$" % "|".join(tests)
 
@@ -104,8 +105,9 @@ def seed(name):
 # Parallel builds
 # ----------------------------------------------------------------------------
 
-# A full-size build peaks near BUILD_MEMORY_GB in Verilator and the C++ compiler
-BUILD_MEMORY_GB = 4
+# Memory set aside per build. One compile process of the full size peaks near 0.5 GB,
+# and a build runs a few of them beside its simulator.
+BUILD_MEMORY_GB = 2
 
 
 def available_memory_gb():
@@ -188,19 +190,19 @@ def run(runner, name, module):
             timescale=("1ns", "1ps"),
             results_xml=str(results),
             log_file=str(test_dir / "sim.log"),
-            test_filter=test_filter(name, module),
+            test_filter=pattern(name, module),
         )
     except SystemExit:
         # Under pytest the runner exits on a failing test; the results file tells which
         pass
     total, failed = get_results(results)
-    names, failures = test_names(results)
+    names, failures = case_names(results)
     wanted = PLANS[name][module]
     missing = sorted(set(wanted) - set(names)) if wanted is not None else []
     return total, failed, failures, missing
 
 
-def test_names(results):
+def case_names(results):
     tree = ElementTree.parse(results)
     cases = list(tree.iter("testcase"))
     failures = [case.get("name") for case in cases
