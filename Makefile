@@ -9,7 +9,7 @@ TOP          := sbr_top
 BUILD        := build
 
 # Builds and their defines come from the build table, which the top-level tests read too
-BUILD_TABLE  := builds.txt
+BUILD_TABLE  := dv/builds.txt
 hash         := \#
 BUILDS       := $(shell awk '/^$(hash)/ || !NF {next} seen++ {print $$1}' $(BUILD_TABLE))
 build_defs    = $(shell awk -v build=$(1) '/^$(hash)/ || !NF {next} \
@@ -17,6 +17,9 @@ build_defs    = $(shell awk -v build=$(1) '/^$(hash)/ || !NF {next} \
                   $$1 == build {for (i = 2; i <= NF; i++) if ($$i != "-") print define[i] "=" $$i}' \
                   $(BUILD_TABLE))
 $(foreach b,$(BUILDS),$(eval DEFS_$(b) := $(call build_defs,$(b))))
+ifeq ($(strip $(BUILDS)),)
+$(error no build read from $(BUILD_TABLE))
+endif
 
 .PHONY: all lint test elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal model mutants mutants-all synth pnr clean
 

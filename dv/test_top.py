@@ -33,7 +33,7 @@ def read_builds(path):
             for row in rows[1:]}
 
 
-BUILDS = read_builds(ROOT / "builds.txt")
+BUILDS = read_builds(DV / "builds.txt")
 ALL_MODULES = sorted(path.stem for path in (DV / "tests_top").glob("test_*.py"))
 
 # Every build carries every operation and type at a root and an inner node, the four
