@@ -184,6 +184,8 @@ class Engine:
         self.expected = []
         self.counters = RangeCounter()
         self.events = []
+        # records of drops that the model cannot decide
+        self.optional_events = []
         self.commands = deque()
         self.contexts = 0
         self.park_count = 0
@@ -282,6 +284,8 @@ class Engine:
             return
         self._expect(packet, optional=True)
         self._count("notify_drops", certain=False)
+        self.optional_events.append((regs.EV_NOTIFY_DROPPED, packet.header.group,
+                                     packet.header.seq))
 
     def _predict_notify(self, slot, reason):
         header = self._chunk_header(slot, notify=1, status=reason, child=0)
@@ -305,6 +309,7 @@ class Engine:
             return
         if len(waiting) >= COPY_QUEUE_DEPTH or len(group_waiting) >= COPY_GROUP_LIMIT:
             self._count("copy_drops", certain=False)
+            self.optional_events.append((regs.EV_COPY_DROPPED, slot.group, slot.seq))
             if self._ecc_read(slot, builder=True):
                 raise Ambiguous("copy read with an uncorrectable word while the queue may be full")
             self._expect(packet, slot, optional=True)

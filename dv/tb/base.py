@@ -346,12 +346,16 @@ class SbrTest(uvm_test):
 
     async def check_events_queue(self):
         expected = Counter(self.model.events)
+        possible = expected + Counter(self.model.optional_events)
         records = await self.csr.events()
         seen = Counter((code, group, seq) for code, group, seq, _slot in records)
         if len(self.model.events) > 32:
             if len(records) != 32:
                 return [f"event queue holds {len(records)} records, model overflowed"]
             return []
-        if seen != expected:
-            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"]
+        # Past 32 possible records the queue may have dropped certain ones
+        overflowed = sum(possible.values()) > 32 and len(records) == 32
+        if not seen <= possible or not (overflowed or expected <= seen):
+            return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"
+                    f" and possibly {sorted((possible - expected).items())}"]
         return []
