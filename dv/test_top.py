@@ -123,8 +123,9 @@ def available_memory_gb():
 def parallel_builds(campaigns):
     """Builds side by side and compile jobs per build, from the cores and the memory.
 
-    Simulation is single-threaded, so each core gets its own build, as far as memory
-    allows; the cores left over go to the compile jobs of each build.
+    A simulation runs on one thread, so every core can carry a build of its own while
+    memory lasts. Cores left over become compile jobs within each build. SBR_CORES
+    overrides the core count on a shared machine.
     """
     cores = int(os.environ.get("SBR_CORES", os.cpu_count() or 1))
     side_by_side = max(1, min(campaigns, cores, available_memory_gb() // BUILD_MEMORY_GB))
