@@ -3,6 +3,7 @@ rtl/sbr_reset_sync.sv
 rtl/sbr_ram_1p.sv
 rtl/sbr_ram_1r1w.sv
 rtl/sbr_fifo.sv
+rtl/sbr_fifo_1r1w.sv
 rtl/sbr_rr_arbiter.sv
 rtl/sbr_fp32_add.sv
 rtl/sbr_widen.sv
@@ -23,6 +24,7 @@ rtl/sbr_cmd_park.sv
 rtl/sbr_cmd_walker.sv
 rtl/sbr_cmd_engine.sv
 rtl/sbr_accum_lanes.sv
+rtl/sbr_accum_ctrl.sv
 rtl/sbr_accum.sv
 rtl/sbr_agg_buffer.sv
 rtl/sbr_result_pick.sv

@@ -417,9 +417,11 @@ package sbr_pkg;
 
   // Stage G to stage A
   typedef struct packed {
-    op_t        op;
-    group_cfg_t cfg0;
-    group_cfg_t cfg1;
+    op_t              op;
+    group_cfg_t       cfg0;
+    group_cfg_t       cfg1;
+    logic             newest_valid;
+    logic [SEQ_W-1:0] newest_seq;
   } g2a_t;
 
   // Stage A to stage T
@@ -539,6 +541,8 @@ package sbr_pkg;
     event_code_e        fault;
     logic [SLOT_W-1:0]  slot;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } cnt_evt_t;
 
   typedef struct packed {
@@ -546,6 +550,8 @@ package sbr_pkg;
     logic [SLOT_W-1:0]  slot;
     logic [GROUP_W-1:0] group;
     logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
   } event_rec_t;
 
   typedef enum logic [1:0] {
