@@ -54,10 +54,11 @@ CORNER_CASES = {
 }
 
 # The performance targets are measured at the default build only
-FULL_ONLY = ("test_traffic", "test_review_latency")
+FULL_ONLY = ("test_traffic", "test_review_latency", "test_header_lag")
 PERFORMANCE = {
     "test_traffic": None,
     "test_review_latency": None,
+    "test_header_lag": None,
     "test_datapath": ["SameSlotFull"],
 }
 
