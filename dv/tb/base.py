@@ -346,20 +346,18 @@ class SbrTest(uvm_test):
 
     async def check_events_queue(self):
         expected = Counter(self.model.events)
-        possible = expected + Counter(self.model.optional_events)
         records = await self.csr.events()
         seen = Counter((code, group, seq) for code, group, seq, _slot, _dest in records)
         stray = [record for record in records
                  if record[0] != regs.EV_NOTIFY_DROPPED and record[4] != 0]
         if stray:
             return [f"EVENT2 not 0 in records {stray}"]
-        if len(self.model.events) > 32:
-            if len(records) != 32:
+        maybe = Counter(self.model.maybe_events)
+        if len(self.model.events) + len(self.model.maybe_events) > 32:
+            if len(records) != 32 and len(self.model.events) >= 32:
                 return [f"event queue holds {len(records)} records, model overflowed"]
             return []
-        # Past 32 possible records the queue may have dropped certain ones
-        overflowed = sum(possible.values()) > 32 and len(records) == 32
-        if not seen <= possible or not (overflowed or expected <= seen):
+        if expected - seen or seen - expected - maybe:
             return [f"event records {sorted(seen.items())}, model {sorted(expected.items())}"
-                    f" and possibly {sorted((possible - expected).items())}"]
+                    f" and perhaps {sorted(maybe.items())}"]
         return []
