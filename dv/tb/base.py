@@ -65,9 +65,13 @@ class SbrTest(uvm_test):
         self.raise_objection()
         dut = cocotb.top
         self.dut = dut
-        # reset is asserted before the first clock edge, so no flop runs from random state
-        dut.rst_n.value = 0
+        # Reset falls before the first clock edge, so every flop with an asynchronous
+        # reset leaves its random initial state at once. A reset that starts low gives
+        # no edge, and the first clock edge would then sample random state.
+        dut.rst_n.value = 1
         dut.clk.value = 0
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
         await Timer(PERIOD_NS, unit="ns")
         Clock(dut.clk, PERIOD_NS, unit="ns").start()
         self.env.ingress.start()
