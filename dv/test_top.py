@@ -15,10 +15,16 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 ROOT = DV.parent
-BUILD = ROOT / "build" / "dv"
 
-# Two compile jobs at most; the two builds and their tests run side by side
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# SBR_COVERAGE=1 builds with line, branch and cover-point coverage into its own folder, so
+# an instrumented build never replaces the plain one
+COVERAGE = os.environ.get("SBR_COVERAGE", "") not in ("", "0")
+BUILD = ROOT / "build" / ("cov" if COVERAGE else "dv")
+
+# Compile jobs per build, two unless SBR_BUILD_JOBS says otherwise; the two builds compile
+# side by side
+CORES = len(os.sched_getaffinity(0))
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("SBR_BUILD_JOBS", "0")) or 2
 
 BUILDS = {
     "full": {},
@@ -56,7 +62,11 @@ BUILD_ARGS = [
     "--x-initial", "unique",
     "-O3",
     "--output-split", "20000",
+    # Without a split the settle functions run past 10,000 lines and take most of the build
+    "--output-split-cfuncs", "2000",
 ]
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
 
 # The runner hands sys.path to the simulator as PYTHONPATH
 for path in (str(DV / "tests_top"), str(DV)):
@@ -67,6 +77,8 @@ for path in (str(DV / "tests_top"), str(DV)):
 def sources():
     listing = (ROOT / "rtl" / "sbr.f").read_text().split()
     files = [str(ROOT / name) for name in listing if not name.startswith("//")]
+    if COVERAGE:
+        files += [str(path) for path in sorted((DV / "cover").glob("*.sv"))]
     return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files
 
 
@@ -85,22 +97,28 @@ def build(name):
     return runner
 
 
-def run(runner, name, module):
+def run(name, module):
     directory = BUILD / name
     defines = " ".join(f"{key}={value}" for key, value in BUILDS[name].items())
     test_dir = directory / "runs" / module
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    for stale in (results, test_dir / "coverage.dat"):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEEDS[name]}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
+    runner = get_runner("verilator")
     try:
         runner.test(
             hdl_toplevel="sbr_top",
+            hdl_toplevel_lang="verilog",
             test_module=module,
             build_dir=str(directory),
             test_dir=str(test_dir),
             seed=SEEDS[name],
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEEDS[name]}"],
+            plusargs=plusargs,
             extra_env={
                 "SBR_DEFINES": defines,
                 "SBR_BUILD": name,
@@ -125,18 +143,30 @@ def failed_names(results):
 
 
 def campaign(name):
-    """Build once, then run every module of the build in turn."""
-    outcome = {}
+    """Build once, then run the modules of the build side by side."""
     try:
-        runner = build(name)
+        build(name)
     except Exception as error:
         return {module: error for module in MODULES[name]}
-    for module in MODULES[name]:
+    with ThreadPoolExecutor(max_workers=len(MODULES[name])) as pool:
+        futures = {module: pool.submit(limited_run, name, module) for module in MODULES[name]}
+    outcome = {}
+    for module, future in futures.items():
         try:
-            outcome[module] = run(runner, name, module)
+            outcome[module] = future.result()
         except Exception as error:
             outcome[module] = error
     return outcome
+
+
+# One simulation per core unless SBR_JOBS says otherwise
+JOBS = int(os.environ.get("SBR_JOBS", "0")) or CORES
+_slots = threading.BoundedSemaphore(JOBS)
+
+
+def limited_run(name, module):
+    with _slots:
+        return run(name, module)
 
 
 _lock = threading.Lock()
