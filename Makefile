@@ -18,7 +18,7 @@ define newline
 
 endef
 
-.PHONY: all lint test elab formal model mutants mutants-all synth pnr clean
+.PHONY: all lint test coverage elab formal model mutants mutants-all synth pnr clean
 
 all: lint test elab
 
@@ -42,6 +42,18 @@ lint:
 
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# ----------------------------------------------------------------------------
+# Coverage: the same tests with the top level built for line, branch and cover
+# point coverage, then the merged figures checked against the targets
+# ----------------------------------------------------------------------------
+
+# The figures are reported even when a test fails, and either failure fails the target
+coverage:
+	@status=0; \
+	SBR_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider dv || status=1; \
+	$(PYTHON) dv/cover/report.py || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Elab: Yosys reads the whole design and checks structure
