@@ -22,6 +22,12 @@ module sbr_group_table
     input  logic         [GROUP_W-1:0] grp_wr_group,
     input  group_state_e               grp_wr_state,
     input  logic                       grp_wr_ptr,
+    input  logic                       newest_wr_valid,
+    input  logic         [GROUP_W-1:0] newest_wr_group,
+    input  logic                       newest_wr_all,
+    input  logic         [  POS_W-1:0] newest_wr_pos,
+    input  logic                       newest_wr_set,
+    input  logic         [  SEQ_W-1:0] newest_wr_seq,
     // Builds with fewer groups read only the low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [GROUP_W-1:0] status_group,
@@ -33,6 +39,7 @@ module sbr_group_table
   // Sizes
   // --------------------------------------------------------------------------
   localparam int GroupBits = $clog2(CFG.GROUPS);
+  localparam int PosBits = $clog2(CFG.MAX_WINDOW);
   localparam int CfgW = $bits(group_cfg_t);
 
   typedef struct packed {
@@ -62,6 +69,36 @@ module sbr_group_table
 
   // Software view of one group's state
   assign status_state = state_q[status_group[GroupBits-1:0]];
+
+  // ==========================================================================
+  // Newest allocated chunk of each window position
+  // ==========================================================================
+
+  // One bank per position, so that all positions of the group are read with
+  // the configuration and the position is chosen once the window is known.
+  // Stage A writes a bank when it decides, after this stage has read it for
+  // the next op, so stage A forwards its own last write.
+  typedef struct packed {
+    logic             live;
+    logic [SEQ_W-1:0] seq;
+  } newest_t;
+
+  newest_t [CFG.MAX_WINDOW-1:0] newest_read;
+
+  for (genvar p = 0; p < CFG.MAX_WINDOW; p++) begin : g_newest
+    sbr_ram_1r1w #(
+        .WIDTH($bits(newest_t)),
+        .DEPTH(CFG.GROUPS)
+    ) u_newest_ram (
+        .clk    (clk),
+        .rd_en  (op_valid),
+        .rd_addr(op.group[GroupBits-1:0]),
+        .rd_data(newest_read[p]),
+        .wr_en  (newest_wr_valid && (newest_wr_all || (32'(newest_wr_pos) == p))),
+        .wr_addr(newest_wr_group[GroupBits-1:0]),
+        .wr_data({newest_wr_set, newest_wr_seq})
+    );
+  end
 
   // ==========================================================================
   // Read cycle
@@ -119,6 +156,21 @@ module sbr_group_table
     end
   end
 
+  // Newest chunk at the header's window position
+  logic    [ WLOG_W-1:0] own_window_log2;
+  logic    [PosBits-1:0] own_pos;
+  newest_t               newest_pick;
+
+  assign own_window_log2 = own_ptr ? row_read.cfg1.window_log2 : row_read.cfg0.window_log2;
+
+  always_comb begin
+    for (int i = 0; i < PosBits; i++) begin
+      own_pos[i] = op_q.hdr.seq[i] && (i < 32'(own_window_log2));
+    end
+  end
+
+  assign newest_pick = newest_read[own_pos];
+
   // Config RAM
   logic                 ram_en;
   logic [GroupBits-1:0] ram_addr;
@@ -146,9 +198,11 @@ module sbr_group_table
     end else begin
       g2a_valid <= busy_q;
       if (busy_q) begin
-        g2a.op   <= op_q;
+        g2a.op <= op_q;
         g2a.cfg0 <= write_row ? row_next.cfg0 : row_read.cfg0;
         g2a.cfg1 <= write_row ? row_next.cfg1 : row_read.cfg1;
+        g2a.newest_valid <= newest_pick.live;
+        g2a.newest_seq <= newest_pick.seq;
       end
     end
   end
@@ -169,6 +223,10 @@ module sbr_group_table
   a_wr_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       grp_wr_valid |-> 32'(grp_wr_group) < CFG.GROUPS);
+
+  a_newest_wr_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_wr_valid |-> 32'(newest_wr_group) < CFG.GROUPS);
 
   a_rd_group :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(grp_rd_group) < CFG.GROUPS);
