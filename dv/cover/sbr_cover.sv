@@ -188,7 +188,7 @@ module sbr_cover
       retire_start && (waiting[sbr_top.cmd_rsp.group[GroupBits-1:0]] != '0));
 
   // Two rows of one slot four cycles apart take the forwarding path
-  c_same_slot_forward : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_accum.forward_i);
+  c_same_slot_forward : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_accum.u_ctrl.forward_i);
 
   // Quota set below the used count
   c_quota_cut_below_use : cover property (@(posedge clk) disable iff (!rst_n)
@@ -196,7 +196,7 @@ module sbr_cover
       (sbr_top.u_slot_alloc.op_q.cmd.quota < sbr_top.u_slot_alloc.usage.used));
 
   // Uncorrectable word in an accumulation read
-  c_accum_double_bit : cover property (@(posedge clk) disable iff (!rst_n) |sbr_top.u_accum.ded_used);
+  c_accum_double_bit : cover property (@(posedge clk) disable iff (!rst_n) |sbr_top.u_accum.u_ctrl.ded_used);
 
 endmodule
 
