@@ -137,7 +137,7 @@ module sbr_cover
   logic [1:0] egress_pick;
   logic       egress_all_wait;
 
-  assign egress_start    = sbr_top.u_egress_sched.start;
+  assign egress_start    = sbr_top.u_egress_sched.decide;
   assign egress_pick     = sbr_top.u_egress_sched.pick;
   assign egress_all_wait = &sbr_top.u_egress_sched.eligible;
 
