@@ -21,7 +21,12 @@ ifeq ($(strip $(BUILDS)),)
 $(error no build read from $(BUILD_TABLE))
 endif
 
-.PHONY: all lint test elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal model mutants mutants-all synth pnr clean
+define newline
+
+
+endef
+
+.PHONY: all lint test coverage elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal model mutants mutants-all synth pnr clean
 
 all: lint test elab
 
@@ -43,6 +48,18 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# ----------------------------------------------------------------------------
+# Coverage: the same tests with the top level built for line, branch and cover
+# point coverage, then the merged figures checked against the targets
+# ----------------------------------------------------------------------------
+
+# The figures are reported even when a test fails, and either failure fails the target
+coverage:
+	@status=0; \
+	SBR_COVERAGE=1 $(MAKE) --no-print-directory test || status=1; \
+	$(PYTHON) dv/cover/report.py || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Elab: Yosys reads the whole design and checks structure

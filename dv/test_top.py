@@ -3,7 +3,6 @@
 # ============================================================================
 
 import os
-import resource
 import sys
 import threading
 import time
@@ -18,7 +17,11 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 ROOT = DV.parent
-BUILD = ROOT / "build" / "dv"
+
+# SBR_COVERAGE=1 builds with line, branch and cover-point coverage into its own folder, so
+# an instrumented build never replaces the plain one
+COVERAGE = os.environ.get("SBR_COVERAGE", "") not in ("", "0")
+BUILD = ROOT / "build" / ("cov" if COVERAGE else "dv")
 
 # ----------------------------------------------------------------------------
 # Builds and the tests each one runs
@@ -103,11 +106,11 @@ def seed(name):
 
 
 # ----------------------------------------------------------------------------
-# Parallel builds
+# Parallel builds and simulations
 # ----------------------------------------------------------------------------
 
 # Memory set aside per build. One compile process of the full size peaks near 0.5 GB,
-# and a build runs a few of them beside its simulator.
+# and a build runs a few of them beside its simulations.
 BUILD_MEMORY_GB = 2
 
 
@@ -121,17 +124,21 @@ def available_memory_gb():
     return BUILD_MEMORY_GB
 
 
+CORES = int(os.environ.get("SBR_CORES", "0")) or len(os.sched_getaffinity(0))
+
+
 def parallel_builds(campaigns):
     """Builds side by side and compile jobs per build, from the cores and the memory.
 
-    A simulation runs on one thread, so every core can carry a build of its own while
-    memory lasts. Cores left over become compile jobs within each build. SBR_CORES
-    overrides the core count on a shared machine.
+    Every core can carry a build of its own while memory lasts, and cores left over
+    become compile jobs within each build. SBR_CORES overrides the core count.
     """
-    cores = int(os.environ.get("SBR_CORES", os.cpu_count() or 1))
-    side_by_side = max(1, min(campaigns, cores, available_memory_gb() // BUILD_MEMORY_GB))
-    return side_by_side, max(1, cores // side_by_side)
+    side_by_side = max(1, min(campaigns, CORES, available_memory_gb() // BUILD_MEMORY_GB))
+    return side_by_side, max(1, CORES // side_by_side)
 
+
+# One simulation per core, across all builds
+_slots = threading.BoundedSemaphore(CORES)
 
 BUILD_ARGS = [
     "--assert",
@@ -139,7 +146,11 @@ BUILD_ARGS = [
     "--x-initial", "unique",
     "-O3",
     "--output-split", "20000",
+    # Without a split the settle functions run past 10,000 lines and take most of the build
+    "--output-split-cfuncs", "2000",
 ]
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
 
 # The runner hands sys.path to the simulator as PYTHONPATH
 for path in (str(DV / "tests_top"), str(DV)):
@@ -150,6 +161,8 @@ for path in (str(DV / "tests_top"), str(DV)):
 def sources():
     listing = (ROOT / "rtl" / "sbr.f").read_text().split()
     files = [str(ROOT / name) for name in listing if not name.startswith("//")]
+    if COVERAGE:
+        files += [str(path) for path in sorted((DV / "cover").glob("*.sv"))]
     return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files
 
 
@@ -165,25 +178,30 @@ def build(name):
         timescale=("1ns", "1ps"),
         log_file=str(BUILD / f"{name}_build.log"),
     )
-    return runner
 
 
-def run(runner, name, module):
+def run(name, module):
     directory = BUILD / name
     defines = " ".join(f"{key}={value}" for key, value in BUILDS[name].items())
     test_dir = directory / "runs" / module
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    for stale in (results, test_dir / "coverage.dat"):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed(name)}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
+    runner = get_runner("verilator")
     try:
         runner.test(
             hdl_toplevel="sbr_top",
+            hdl_toplevel_lang="verilog",
             test_module=module,
             build_dir=str(directory),
             test_dir=str(test_dir),
             seed=seed(name),
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed(name)}"],
+            plusargs=plusargs,
             extra_env={
                 "SBR_DEFINES": defines,
                 "SBR_BUILD": name,
@@ -212,33 +230,32 @@ def case_names(results):
     return [case.get("name") for case in cases], failures
 
 
-def child_seconds():
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return usage.ru_utime + usage.ru_stime
+def timed_run(name, module, times):
+    with _slots:
+        start = time.monotonic()
+        outcome = run(name, module)
+        times.append(f"{module}\t{time.monotonic() - start:.0f}")
+        return outcome
 
 
 def campaign(name, jobs):
-    """Build once, then run every module of the build in turn, timing each step.
-
-    The processor time of a step counts every child process that ended meanwhile, so it
-    belongs to this build only when the build runs alone (SBR_ONLY).
-    """
-    outcome = {}
-    lines = [f"cores\t{os.environ.get('SBR_CORES', os.cpu_count())}",
-             f"compile jobs\t{jobs}", "step\twall s\tcpu s"]
-    wall, cpu = time.monotonic(), child_seconds()
+    """Build once, then run the modules of the build side by side, timing each step."""
+    lines = [f"cores\t{CORES}", f"compile jobs\t{jobs}", "step\twall s"]
+    start = time.monotonic()
     try:
-        runner = build(name)
+        build(name)
     except Exception as error:
         return {module: error for module in MODULES[name]}
-    lines.append(f"build\t{time.monotonic() - wall:.0f}\t{child_seconds() - cpu:.0f}")
-    for module in MODULES[name]:
-        wall, cpu = time.monotonic(), child_seconds()
+    lines.append(f"build\t{time.monotonic() - start:.0f}")
+    with ThreadPoolExecutor(max_workers=len(MODULES[name])) as pool:
+        futures = {module: pool.submit(timed_run, name, module, lines)
+                   for module in MODULES[name]}
+    outcome = {}
+    for module, future in futures.items():
         try:
-            outcome[module] = run(runner, name, module)
+            outcome[module] = future.result()
         except Exception as error:
             outcome[module] = error
-        lines.append(f"{module}\t{time.monotonic() - wall:.0f}\t{child_seconds() - cpu:.0f}")
     (BUILD / name / "times.tsv").write_text("\n".join(lines) + "\n")
     return outcome
 
