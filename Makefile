@@ -8,33 +8,39 @@ RTL_F        := rtl/sbr.f
 TOP          := sbr_top
 BUILD        := build
 
-# Shipped builds: full size and the smallest one
-BUILDS       := default small
-DEFS_default :=
-DEFS_small   := SBR_STREAM_BITS=512 SBR_SLOTS=64 SBR_GROUPS=16 SBR_MAX_CHILDREN=4
+# Builds and their defines come from the build table, which the top-level tests read too
+BUILD_TABLE  := dv/builds.txt
+hash         := \#
+BUILDS       := $(shell awk '/^$(hash)/ || !NF {next} seen++ {print $$1}' $(BUILD_TABLE))
+build_defs    = $(shell awk -v build=$(1) '/^$(hash)/ || !NF {next} \
+                  !seen++ {for (i = 2; i <= NF; i++) define[i] = $$i; next} \
+                  $$1 == build {for (i = 2; i <= NF; i++) if ($$i != "-") print define[i] "=" $$i}' \
+                  $(BUILD_TABLE))
+$(foreach b,$(BUILDS),$(eval DEFS_$(b) := $(call build_defs,$(b))))
+ifeq ($(strip $(BUILDS)),)
+$(error no build read from $(BUILD_TABLE))
+endif
 
 define newline
 
 
 endef
 
-.PHONY: all lint test elab formal model mutants mutants-all synth pnr clean
+.PHONY: all lint test coverage elab $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal model mutants mutants-all synth pnr clean
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each shipped build
+# Lint: Verilator -Wall and slang on every build of the table
 # ----------------------------------------------------------------------------
 
-define lint_build
-	@echo "lint: verilator $(1)"
-	verilator --lint-only -Wall rtl/sbr_lint.vlt $(addprefix +define+,$(DEFS_$(1))) -f $(RTL_F) --top-module $(TOP)
-	@echo "lint: slang $(1)"
-	slang --quiet $(addprefix -D ,$(DEFS_$(1))) -f $(RTL_F) --top $(TOP)
-endef
+lint: $(addprefix lint-,$(BUILDS))
 
-lint:
-	$(foreach b,$(BUILDS),$(call lint_build,$(b))$(newline))
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator $*"
+	verilator --lint-only -Wall rtl/sbr_lint.vlt $(addprefix +define+,$(DEFS_$*)) -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: slang $*"
+	slang --quiet $(addprefix -D ,$(DEFS_$*)) -f $(RTL_F) --top $(TOP)
 
 # ----------------------------------------------------------------------------
 # Test: unit and top-level cocotb tests
@@ -44,17 +50,27 @@ test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
 
 # ----------------------------------------------------------------------------
+# Coverage: the same tests with the top level built for line, branch and cover
+# point coverage, then the merged figures checked against the targets
+# ----------------------------------------------------------------------------
+
+# The figures are reported even when a test fails, and either failure fails the target
+coverage:
+	@status=0; \
+	SBR_COVERAGE=1 $(MAKE) --no-print-directory test || status=1; \
+	$(PYTHON) dv/cover/report.py || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Elab: Yosys reads the whole design and checks structure
 # ----------------------------------------------------------------------------
 
-define elab_build
-	@echo "elab: yosys $(1)"
-	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$(1).log -p "read_slang $(addprefix -D ,$(DEFS_$(1))) -D SYNTHESIS -f $(RTL_F) --top $(TOP); hierarchy -check -top $(TOP); proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
-endef
+elab: $(addprefix elab-,$(BUILDS))
 
-elab:
-	$(foreach b,$(BUILDS),$(call elab_build,$(b))$(newline))
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab: yosys $*"
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(addprefix -D ,$(DEFS_$*)) -D SYNTHESIS -f $(RTL_F) --top $(TOP); hierarchy -check -top $(TOP); proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at 8 slots and 4 children, and the same properties

@@ -5,6 +5,8 @@
 import os
 import sys
 import threading
+import time
+import zlib
 from concurrent.futures import ThreadPoolExecutor
 from xml.etree import ElementTree
 from pathlib import Path
@@ -15,29 +17,74 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 ROOT = DV.parent
-BUILD = ROOT / "build" / "dv"
 
-# Two compile jobs at most; the two builds and their tests run side by side
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# SBR_COVERAGE=1 builds with line, branch and cover-point coverage into its own folder, so
+# an instrumented build never replaces the plain one
+COVERAGE = os.environ.get("SBR_COVERAGE", "") not in ("", "0")
+BUILD = ROOT / "build" / ("cov" if COVERAGE else "dv")
 
-BUILDS = {
-    "full": {},
-    "small": {
-        "SBR_STREAM_BITS": 512,
-        "SBR_SLOTS": 64,
-        "SBR_GROUPS": 16,
-        "SBR_MAX_CHILDREN": 4,
-    },
-}
+# ----------------------------------------------------------------------------
+# Builds and the tests each one runs
+# ----------------------------------------------------------------------------
 
-# The full build carries the performance targets and the 1,024-bit datapath; every other
-# module runs on the small build, where the initialization sweep is short.
-FULL_ONLY = ["test_traffic", "test_review_latency", "test_header_lag"]
+def read_builds(path):
+    """Build name to its defines, from the table that the Makefile also reads."""
+    rows = [line.split() for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+    defines = rows[0][1:]
+    return {row[0]: {name: int(value) for name, value in zip(defines, row[1:]) if value != "-"}
+            for row in rows[1:]}
+
+
+BUILDS = read_builds(DV / "builds.txt")
 ALL_MODULES = sorted(path.stem for path in (DV / "tests_top").glob("test_*.py"))
-MODULES = {
-    "full": [m for m in FULL_ONLY if m in ALL_MODULES] + ["test_datapath"],
-    "small": [m for m in ALL_MODULES if m not in FULL_ONLY],
+
+# Every build carries every operation and type at a root and an inner node, the four
+# commands, loss with retransmissions and copies, timeouts, and its widest group.
+EVERY_BUILD = {
+    "test_datapath": ["OpsTypesRoot", "OpsTypesInner"],
+    "test_commands": ["ModifyUnderTraffic", "QuotaCut", "AbortBound"],
+    "test_reliability": ["RandomLoss", "RetransmitCopy", "Timeouts",
+                         "RetireWithParentOutstanding"],
+    "test_children": None,
 }
+
+# Corner cases of the requirements, also run at both 1,024-bit builds
+CORNER_CASES = {
+    "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
+    "test_commands": ["QuotaCut"],
+    "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors"],
+}
+
+# The performance targets are measured at the default build only
+FULL_ONLY = ("test_traffic", "test_review_latency", "test_header_lag")
+PERFORMANCE = {
+    "test_traffic": None,
+    "test_review_latency": None,
+    "test_header_lag": None,
+    "test_datapath": ["SameSlotFull"],
+}
+
+
+def merge(*plans):
+    """Union of test plans; None stands for every test of the module."""
+    merged = {}
+    for plan in plans:
+        for module, tests in plan.items():
+            if (module in merged and merged[module] is None) or tests is None:
+                merged[module] = None
+            else:
+                merged[module] = sorted(set(merged.get(module, [])) | set(tests))
+    return merged
+
+
+# The small build runs every test except those of the performance targets
+PLANS = {name: EVERY_BUILD for name in BUILDS}
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE)
+PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
+PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
+
+MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
 
 # SBR_ONLY=build-module[,build-module] limits a run to those cases (mutant runs)
 ONLY = [case for case in os.environ.get("SBR_ONLY", "").split(",") if case]
@@ -45,10 +92,53 @@ if ONLY:
     MODULES = {name: [m for m in modules if f"{name}-{m}" in ONLY]
                for name, modules in MODULES.items()}
 
-# Tests of a module that a build runs, as a regular expression; None runs them all
-FILTERS = {("full", "test_datapath"): "OpsTypesRoot|SameSlotFull"}
+
+def pattern(name, module):
+    tests = PLANS[name][module]
+    return None if tests is None else r"\.(%s)$" % "|".join(tests)
+
 
 SEEDS = {"full": 1201, "small": 3407}
+
+
+def seed(name):
+    return SEEDS.get(name, zlib.crc32(name.encode()) % 10000)
+
+
+# ----------------------------------------------------------------------------
+# Parallel builds and simulations
+# ----------------------------------------------------------------------------
+
+# Memory set aside per build. One compile process of the full size peaks near 0.5 GB,
+# and a build runs a few of them beside its simulations.
+BUILD_MEMORY_GB = 2
+
+
+def available_memory_gb():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) // (1 << 20)
+    except OSError:
+        pass
+    return BUILD_MEMORY_GB
+
+
+CORES = int(os.environ.get("SBR_CORES", "0")) or len(os.sched_getaffinity(0))
+
+
+def parallel_builds(campaigns):
+    """Builds side by side and compile jobs per build, from the cores and the memory.
+
+    Every core can carry a build of its own while memory lasts, and cores left over
+    become compile jobs within each build. SBR_CORES overrides the core count.
+    """
+    side_by_side = max(1, min(campaigns, CORES, available_memory_gb() // BUILD_MEMORY_GB))
+    return side_by_side, max(1, CORES // side_by_side)
+
+
+# One simulation per core, across all builds
+_slots = threading.BoundedSemaphore(CORES)
 
 BUILD_ARGS = [
     "--assert",
@@ -56,7 +146,11 @@ BUILD_ARGS = [
     "--x-initial", "unique",
     "-O3",
     "--output-split", "20000",
+    # Without a split the settle functions run past 10,000 lines and take most of the build
+    "--output-split-cfuncs", "2000",
 ]
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
 
 # The runner hands sys.path to the simulator as PYTHONPATH
 for path in (str(DV / "tests_top"), str(DV)):
@@ -67,6 +161,8 @@ for path in (str(DV / "tests_top"), str(DV)):
 def sources():
     listing = (ROOT / "rtl" / "sbr.f").read_text().split()
     files = [str(ROOT / name) for name in listing if not name.startswith("//")]
+    if COVERAGE:
+        files += [str(path) for path in sorted((DV / "cover").glob("*.sv"))]
     return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files
 
 
@@ -82,25 +178,30 @@ def build(name):
         timescale=("1ns", "1ps"),
         log_file=str(BUILD / f"{name}_build.log"),
     )
-    return runner
 
 
-def run(runner, name, module):
+def run(name, module):
     directory = BUILD / name
     defines = " ".join(f"{key}={value}" for key, value in BUILDS[name].items())
     test_dir = directory / "runs" / module
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    for stale in (results, test_dir / "coverage.dat"):
+        if stale.exists():
+            stale.unlink()
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed(name)}"]
+    if COVERAGE:
+        plusargs.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
+    runner = get_runner("verilator")
     try:
         runner.test(
             hdl_toplevel="sbr_top",
+            hdl_toplevel_lang="verilog",
             test_module=module,
             build_dir=str(directory),
             test_dir=str(test_dir),
-            seed=SEEDS[name],
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEEDS[name]}"],
+            seed=seed(name),
+            plusargs=plusargs,
             extra_env={
                 "SBR_DEFINES": defines,
                 "SBR_BUILD": name,
@@ -109,47 +210,70 @@ def run(runner, name, module):
             timescale=("1ns", "1ps"),
             results_xml=str(results),
             log_file=str(test_dir / "sim.log"),
-            test_filter=FILTERS.get((name, module)),
+            test_filter=pattern(name, module),
         )
     except SystemExit:
         # Under pytest the runner exits on a failing test; the results file tells which
         pass
     total, failed = get_results(results)
-    return total, failed, failed_names(results)
+    names, failures = case_names(results)
+    wanted = PLANS[name][module]
+    missing = sorted(set(wanted) - set(names)) if wanted is not None else []
+    return total, failed, failures, missing
 
 
-def failed_names(results):
+def case_names(results):
     tree = ElementTree.parse(results)
-    return [case.get("name") for case in tree.iter("testcase")
-            if case.find("failure") is not None or case.find("error") is not None]
+    cases = list(tree.iter("testcase"))
+    failures = [case.get("name") for case in cases
+                if case.find("failure") is not None or case.find("error") is not None]
+    return [case.get("name") for case in cases], failures
 
 
-def campaign(name):
-    """Build once, then run every module of the build in turn."""
-    outcome = {}
+def timed_run(name, module, times):
+    with _slots:
+        start = time.monotonic()
+        outcome = run(name, module)
+        times.append(f"{module}\t{time.monotonic() - start:.0f}")
+        return outcome
+
+
+def campaign(name, jobs):
+    """Build once, then run the modules of the build side by side, timing each step."""
+    lines = [f"cores\t{CORES}", f"compile jobs\t{jobs}", "step\twall s"]
+    start = time.monotonic()
     try:
-        runner = build(name)
+        build(name)
     except Exception as error:
         return {module: error for module in MODULES[name]}
-    for module in MODULES[name]:
+    lines.append(f"build\t{time.monotonic() - start:.0f}")
+    with ThreadPoolExecutor(max_workers=len(MODULES[name])) as pool:
+        futures = {module: pool.submit(timed_run, name, module, lines)
+                   for module in MODULES[name]}
+    outcome = {}
+    for module, future in futures.items():
         try:
-            outcome[module] = run(runner, name, module)
+            outcome[module] = future.result()
         except Exception as error:
             outcome[module] = error
+    (BUILD / name / "times.tsv").write_text("\n".join(lines) + "\n")
     return outcome
 
 
 _lock = threading.Lock()
 _futures = {}
-_executor = ThreadPoolExecutor(max_workers=len(BUILDS))
 
 
 def result(name, module):
     with _lock:
         if not _futures:
-            for build_name in BUILDS:
-                if MODULES[build_name]:
-                    _futures[build_name] = _executor.submit(campaign, build_name)
+            # Builds start in table order, so the longest campaigns head the table
+            names = [build_name for build_name in BUILDS if MODULES[build_name]]
+            side_by_side, jobs = parallel_builds(len(names))
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
+            executor = ThreadPoolExecutor(max_workers=side_by_side)
+            for build_name in names:
+                _futures[build_name] = executor.submit(campaign, build_name, jobs)
     return _futures[name].result()[module]
 
 
@@ -162,7 +286,8 @@ def test_top(name, module):
     log = BUILD / name / "runs" / module / "sim.log"
     if isinstance(outcome, Exception):
         raise AssertionError(f"{module} ({name} build) did not run: {outcome}; see {log}")
-    total, failed, names = outcome
+    total, failed, names, missing = outcome
     assert total > 0, f"{module} ran no test"
+    assert not missing, f"{module} ({name} build) has no test {', '.join(missing)}"
     assert failed == 0, (f"{failed} of {total} tests failed in {module} ({name} build): "
                          f"{', '.join(names)}; see {log}")

@@ -353,6 +353,7 @@ class Engine:
             return
         if len(waiting) >= COPY_QUEUE_DEPTH or len(group_waiting) >= COPY_GROUP_LIMIT:
             self._count("copy_drops", certain=False)
+            self.maybe_events.append((regs.EV_COPY_DROPPED, slot.group, slot.seq))
             if self._ecc_read(slot, builder=True):
                 raise Ambiguous("copy read with an uncorrectable word while the queue may be full")
             self._expect(packet, slot, optional=True)
