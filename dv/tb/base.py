@@ -7,6 +7,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_test
 
@@ -65,11 +66,12 @@ class SbrTest(uvm_test):
         self.raise_objection()
         dut = cocotb.top
         self.dut = dut
-        # Reset falls before the first clock edge, so every flop with an asynchronous
-        # reset leaves its random initial state at once. A reset that starts low gives
-        # no edge, and the first clock edge would then sample random state.
-        dut.rst_n.value = 1
-        dut.clk.value = 0
+        # Clock and reset are written at once, before the simulator's first evaluation,
+        # because a clock that starts from a random 1 gives a rising edge that samples
+        # random state. Reset then falls before the first real clock edge, so every
+        # flop with an asynchronous reset leaves its random initial state.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
         await Timer(PERIOD_NS, unit="ns")
