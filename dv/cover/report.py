@@ -260,7 +260,7 @@ def main():
 
     # Report
     failed = False
-    print("coverage of rtl/, both builds merged")
+    print("coverage of rtl/, every build merged")
     for kind in ("line", "branch"):
         hit, total = figures[kind]
         percent = 100.0 * hit / total if total else 0.0

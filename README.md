@@ -63,26 +63,53 @@ A build is chosen by defines; without them the build is full size.
 | `SBR_STREAM_BITS` | 1024 | 512 or 1024 |
 | `SBR_MAX_WINDOW` | 16 | 2 to 16 |
 
-CI builds the default size and the small build (`SBR_STREAM_BITS=512
-SBR_SLOTS=64 SBR_GROUPS=16 SBR_MAX_CHILDREN=4`).
+The builds below are listed once in `dv/builds.txt`, which the Makefile and
+the top-level runner both read. Every build is linted, elaborated and tested
+in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
+
+| Build | Slots | Groups | Children | Bits | Top-level tests |
+|---|---|---|---|---|---|
+| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_traffic`, `test_review_latency`, `test_header_lag` |
+| `small` | 64 | 16 | 4 | 512 | every module except the three performance modules |
+| `sparse` | 64 | 1024 | 32 | 512 | common set |
+| `dense` | 1024 | 16 | 64 | 1024 | common set |
+| `layout` | 128 | 128 | 64 | 1024 | common set |
+| `middle` | 256 | 64 | 16 | 1024 | common set, corner cases |
+| `narrow` | 1024 | 256 | 48 | 512 | common set |
+
+The common set carries every operation and data type at a root and an inner
+node, the four group commands, loss with retransmissions and copies, timeouts
+and the build's widest group (`test_datapath` OpsTypesRoot and OpsTypesInner,
+`test_commands` ModifyUnderTraffic, QuotaCut and AbortBound,
+`test_reliability` RandomLoss, RetransmitCopy, Timeouts and
+RetireWithParentOutstanding, and all of `test_children`). The corner cases of
+the requirements (`test_datapath` SpecialValues, SameSlotFull and
+SameSlotShort, `test_commands` QuotaCut, `test_reliability` RetransmitCopy,
+RetireWithParentOutstanding and EccErrors) run at 512 and 1,024 bits. The
+64-child group is exercised at the default build by `test_children`
+WidestGroup and WidestGroupLoss.
 
 ## Use
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make lint` | Verilator `-Wall` and slang on every build |
 | `make test` | unit and top-level cocotb tests (`python3 -m pytest dv`) |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make coverage` | `make test` with the top level built for line, branch and cover-point coverage; fails below 90% line or branch coverage of `rtl/`, on a missed cover point or on a failing test |
+| `make elab` | Yosys reads the whole design on every build and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and the same properties as SVA in Verilator |
-| `make mutants` | the mutant rows whose test is a unit testbench |
-| `make mutants-all` | every mutant row |
+| `make mutants` | every mutant row against its own test, side by side (`make mutants-all` is the same) |
 | `make model` | the Murphi protocol models under rumur (outside CI) |
 | `make synth` | full-size ORFS synthesis on ASAP7 and a slow-corner timing check (outside CI) |
-| `make pnr` | ORFS layout at 128 slots and 128 groups, unit by unit (`PNR_UNITS`), with sign-off checks (outside CI) |
+| `make pnr` | ORFS layout of every unit of `sbr_top`, with sign-off checks and one report (outside CI) |
+| `make gate` | the synthesized netlist of the smallest build in Icarus: reset from unknown state and one main-path test (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages of
-`dv/requirements.txt` and runs `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`.
+`dv/requirements.txt` and runs `make lint`, `make elab`, `make coverage`
+(which runs `make test` once, with coverage on), `make formal` and
+`make mutants`. The top-level runner builds side by side as many builds as
+the cores and memory allow (2 GB each) and runs one simulation per core;
+`SBR_CORES` overrides the core count.
 
 ## Measured results
 
@@ -98,46 +125,43 @@ default build, with no egress backpressure. Each test prints its figure as a
 | The same when the last child of 64 groups sends back to back | at most 48 cycles | 31 | `test_review_latency` LastChildLatency |
 | Throughput of 32 running groups while 100 commands run on others | at least 98% of the rate before | 100.05%, no drop | `test_traffic` ReconfigChurn |
 | Abort completion, one-row headers on every issue slot | 492 cycles (specification bound) | 436 | `test_review` AbortBoundUnderHeaders |
+| Header beat to its decision, one-row packets back to back | 7 cycles alone, 104 with spawned ops (specification bound) | 7 alone, 77 worst with receipt acks | `test_header_lag` |
+| Ingress rate of one-row packets | one per 4 cycles alone, one per 5 with acks (specification) | 3.40 and 4.71 cycles per packet | `test_header_lag` |
+| `m_axis` beats with `m_axis_tready` held high | one per cycle | 102 beats in 102 cycles | `test_reliability` HeldResultsLeaveAtFullRate |
 
 Other checks and their results:
 
 | Check | Result | Command |
 |---|---|---|
 | Unit testbenches (FP32 adder against softfloatpy, lane, widening and narrowing against ml-dtypes, SECDED, slot allocator, tracker, command engine) | pass | `make test` |
-| Top-level tests, default and small builds | 57 pytest cases pass | `make test` |
+| Top-level tests, `full` and `small` builds | 70 pytest cases pass (with the unit and model tests) | `make test` |
+| Top-level tests, the other five builds | CI_BUILDS_RESULT | `make test` |
+| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | COVERAGE_RESULT (target 90%) | `make coverage` |
+| Test plan cover points (drop reasons, commands in every group state, slot-state transitions, each egress class granted while the other two wait, corner cases) | COVERPOINT_RESULT | `make coverage` |
 | Slot ownership and tracker completion at 8 slots, 4 children | proved (k-induction), covers reached | `make formal` |
 | Message protocol (root and inner node) and slot-op pipeline models | 4 runs pass, about 6 minutes; what they leave out is in `model/README.rst` | `make model` |
-| Mutants | see below | `make mutants`, `make mutants-all` |
-| Lint, Verilator `-Wall` and slang, both builds | clean | `make lint` |
-| Yosys structure check, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Mutants | see below | `make mutants` |
+| Lint, Verilator `-Wall` and slang, every build | clean | `make lint` |
+| Yosys structure check, every build | no latch, loop, undriven or multiply driven net | `make elab` |
 
-Of the 30 mutant rows in `dv/mutants/table.tsv` (deliberate test bugs, see
-`dv/mutants/README.rst`), 25 are killed by their tests. M07 is proved
-equivalent by eqy (`dv/mutants/equiv.sh M07 sbr_reliability`). M08 and M15 are
-waived with the reasons in `dv/mutants/waivers.tsv`. M03 and M23 survive (see
-the known issues).
+MUTANT_PARAGRAPH
+
+CI_TIME_PARAGRAPH
+
+SYN_PARAGRAPH
 
 ## Known issues
 
-Each entry is a failing or unmet check, a missed target or a feature not
-built, with its reason.
+Each entry is a failing or unmet check, a missed target, a weakness found by
+review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Mutant M03 survives | The fault reads one bit past the end of a flag vector. Verilator returns 0 there, so no test can see it; four-state simulation and synthesis give an unknown value. eqy finds it not equivalent. |
-| Mutant M23 not resolved | The fault writes one element past the end of a local array, which SystemVerilog ignores. `dv/mutants/equiv.sh M23 sbr_accum` proved 6,651 partitions equivalent and none different, but had not finished when it was stopped after 50 minutes, so the row stands as a survivor. |
-| Coverage target not measured | The 90% line and branch coverage run and the test plan's cover points are not set up yet. |
-| Build ranges | CI builds only the default size and the smallest build. The other slot, group, child and stream-width values are not tested. |
-| Timing paths found by review, not yet closed by a timing run | `m_axis_tready` reaches the packet-buffer read address through the egress scheduler without a register; the tracker's re-send check chains two 17-bit carry chains after the slot-state read. |
-| Large flop arrays | The accumulator's decision FIFO is 4,416 bits of flops (above the 4,096-bit macro threshold), the generation array 8,192 bits and the group-state flops 3,072 bits. |
-| Simulation-only fields in the command engine | Ordering assertions carry sequence numbers inside packed structs under `ifndef SYNTHESIS`, so those queues are wider in simulation than in synthesis. |
-| Generation and lap widths | An 8-bit generation and a 4-bit lap, as the specification states; a packet paused while its slot is reused 128 times, or a contribution more than 8 laps old, is not caught. |
-| NOTIFY_DROPPED records | They hold slot 0, because a notification request carries no slot. |
-| Model rule R3 not in the RTL | A re-send read of a WAIT_PARENT slot can overlap the parent's result overwriting it, so the re-send may carry mixed rows. The parent already holds this engine's partial and answers the re-send with a copy, so the rows are not used. |
-| Model rule R4 not in the RTL | Copy and re-send requests are checked by generation only, so a request that waits while its slot is reused 128 times could read another chunk. |
-| Protocol cases without a top-level test | The model cases behind rules R1 to R4 are checked at the allocator testbench (R1, R2) or not at all (R3, R4) at the top level. |
-| Top-level mutants outside CI | The mutant rows whose test is a top-level test take a rebuild each and run by `make mutants-all` outside CI; `make model` also runs outside CI. |
-| Open specification questions | Four rules are not yet fixed in the specification, so the tests accept either outcome: a burst of commands to one group can complete BUSY although each would complete at once alone; a notification already offered on a held `m_axis` no longer counts against the 32-entry queue; no bound is given from a header beat to its decision when the op pipeline falls behind in bursts of short packets; and the egress weights apply only among packets already built, so they cannot be checked from the ports. |
-| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (poison racing headers, an abort walk racing expiries, optional copy drops). The tests that meet them check the outcome themselves. |
-| Synthesis and layout | The full-size synthesis (`make synth`, 748,485 cells, worst setup slack 465 ps at the slow corner before placement) was run on an earlier revision of the RTL and not repeated. At 128 slots and 128 groups the engine is 603,703 cells, too large to route here, so layout runs unit by unit; `sbr_tracker`, `sbr_lane`, `sbr_group_table` and `sbr_regs` are routed with no router violation and positive setup and hold slack at both corners, and the units above 40,000 cells (`sbr_accum`, `sbr_agg_buffer`, `sbr_result_builder`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_slot_alloc`) are not laid out (`syn/README.rst`). Synthesis needs the flow's memory limit raised to 4,400 bits for the accumulator's decision FIFO (`syn/config.mk`). The gate-level simulation from unknown values has not been run. |
+KNOWN_ISSUES
+| Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
+| A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
+| The copy identity test does not fail on the earlier engine | `test_identity` CopyHeldAcrossGenerationWrap passes also on the engine that matched copy requests by generation only, because there the copy was discarded for another reason, so no port-level case yet shows that the group and sequence match is needed. |
+| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (poison racing headers, an abort walk racing expiries). Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. |
+| Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
+| Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Later work | FP8 inputs, the reproducible child-order mode, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
