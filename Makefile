@@ -88,11 +88,25 @@ model:
 synth:
 	bash syn/synth.sh
 
-# The whole engine is far past what the flow routes here, so layout runs unit by unit
-PNR_UNITS ?= sbr_tracker sbr_lane sbr_group_table sbr_regs
+# The whole engine is far past what the flow routes here, so layout runs unit
+# by unit. Units above 40,000 cells at 128 slots and 128 groups are laid out at
+# the smallest build, and the accumulator as its control and one lane.
+PNR_UNITS ?= sbr_lane sbr_agg_buffer sbr_regs sbr_counters sbr_event_queue \
+             sbr_group_table sbr_tracker sbr_op_issue sbr_ingress \
+             sbr_egress_sched sbr_slot_alloc sbr_cmd_engine sbr_reliability \
+             sbr_result_builder sbr_accum_ctrl
+PNR_SMALL ?= sbr_agg_buffer sbr_slot_alloc sbr_cmd_engine sbr_reliability \
+             sbr_result_builder
+PNR_DEFS  := SBR_SLOTS=128 SBR_GROUPS=128
+
+# A unit whose layout fails is marked by the report and the others go on
+define pnr_unit
+	-SBR_DEFINES="$(if $(filter $(1),$(PNR_SMALL)),$(DEFS_small),$(PNR_DEFS))" bash syn/pnr.sh $(1)
+endef
 
 pnr:
-	set -e; for unit in $(PNR_UNITS); do bash syn/pnr.sh $$unit; done
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit,$(unit))$(newline))
+	bash syn/pnr_report.sh $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -82,7 +82,3 @@ export PLACE_DENSITY     ?= 0.55
 # Hold is repaired with margin, because extraction after routing shifts it by
 # a few picoseconds at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
-
-# The accumulator's decision FIFO (32 x 137 = 4,384 bits) is held in flops and
-# sits just above the flow's 4,096-bit memory limit; it is listed as a known issue
-export SYNTH_MEMORY_MAX_BITS ?= 4400

@@ -9,6 +9,20 @@ set_propagated_clock [all_clocks]
 
 set report $::env(REPORTS_DIR)/pnr_check.rpt
 set out [open $report w]
+set block [ord::get_db_block]
+
+# Build and size
+puts $out [format "build %s" $::env(SBR_BUILD)]
+puts $out [format "revision %s" $::env(SBR_REVISION)]
+
+set macros 0
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    incr macros
+  }
+}
+puts $out [format "instances %d" [llength [$block getInsts]]]
+puts $out [format "macros %d" $macros]
 
 # Slack per corner
 foreach corner {WC BC} {
@@ -18,23 +32,21 @@ foreach corner {WC BC} {
   }
 }
 
-# Router violations
-set violations 0
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc_file] } {
-  set drc [open $drc_file r]
-  while { [gets $drc line] >= 0 } {
-    if { [string match "violation type*" $line] } {
-      incr violations
-    }
+# Router violations, as counted by the detailed router after its last pass.
+# A missing count leaves the line out, so the report reader fails the unit.
+set metrics $::env(LOG_DIR)/5_2_route.json
+if { [file exists $metrics] } {
+  set json [open $metrics r]
+  set text [read $json]
+  close $json
+  if { [regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} $text -> violations] } {
+    puts $out [format "router violations %d" $violations]
   }
-  close $drc
 }
-puts $out [format "router violations %d" $violations]
 
 # Signal nets with pins but no wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if { [$net getSigType] ni {SIGNAL CLOCK} } {
     continue
   }

@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr_report.sh : layout sign-off table and verdict per unit
+# ============================================================================
+#
+# Usage: syn/pnr_report.sh unit...
+#   WORK_HOME    flow work folder (default build/pnr)
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${WORK_HOME:-$root/build/pnr}
+
+printf "%-20s %-58s %-9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n" \
+  unit build revision instances macros "WC setup" "WC hold" "BC setup" "BC hold" \
+  drc open minutes "peak GB" verdict
+
+failed=0
+for unit in "$@"; do
+  report="$work/reports/asap7/$unit/base/pnr_check.rpt"
+  logs="$work/logs/asap7/$unit/base"
+
+  # Flow step times and memory, as logged by every step
+  usage=$(cat "$logs"/*.log 2>/dev/null | awk '
+    /^Elapsed time: / {
+      elapsed = $3
+      sub(/\[.*/, "", elapsed)
+      n = split(elapsed, part, ":")
+      seconds = 0
+      for (i = 1; i <= n; i++) seconds = seconds * 60 + part[i]
+      total += seconds
+      steps++
+    }
+    /Peak memory: [0-9]+KB/ {
+      match($0, /Peak memory: [0-9]+KB/)
+      kb = substr($0, RSTART + 13, RLENGTH - 15) + 0
+      if (kb > peak) peak = kb
+    }
+    END { if (steps) printf "%.0f %.1f", total / 60, peak / 1048576 }')
+
+  # Every section must be present and hold a number
+  awk -v unit="$unit" -v usage="$usage" '
+    $1 == "build"                      { value["build"] = $2 }
+    $1 == "revision"                   { value["revision"] = $2 }
+    $1 == "instances" && $2 ~ /^[0-9]+$/ { value["instances"] = $2 }
+    $1 == "macros" && $2 ~ /^[0-9]+$/    { value["macros"] = $2 }
+    $3 == "worst" && $4 == "slack" && $5 ~ /^-?[0-9.]+$/ { value[$1 " " $2] = $5 }
+    $1 == "router" && $2 == "violations" && $3 ~ /^[0-9]+$/ { value["drc"] = $3 }
+    $1 == "unrouted" && $2 == "nets" && $3 ~ /^[0-9]+$/     { value["open"] = $3 }
+    END {
+      split("build revision instances macros WC_setup WC_hold BC_setup BC_hold drc open", keys, " ")
+      split(usage, used, " ")
+      verdict = "pass"
+      for (i = 1; i <= 10; i++) {
+        key = keys[i]
+        gsub("_", " ", key)
+        if (!(key in value)) {
+          value[key] = "-"
+          verdict = "FAIL (no " key ")"
+        }
+      }
+      if (usage == "") verdict = "FAIL (no flow logs)"
+      for (i = 5; i <= 8; i++) {
+        key = keys[i]
+        gsub("_", " ", key)
+        if (value[key] != "-" && value[key] + 0 < 0) verdict = "FAIL (" key ")"
+      }
+      if (value["drc"] != "-" && value["drc"] + 0 > 0) verdict = "FAIL (router violations)"
+      if (value["open"] != "-" && value["open"] + 0 > 0) verdict = "FAIL (unrouted nets)"
+      printf "%-20s %-58s %-9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n", unit,
+        value["build"], value["revision"], value["instances"], value["macros"],
+        value["WC setup"], value["WC hold"], value["BC setup"], value["BC hold"],
+        value["drc"], value["open"], (usage == "" ? "-" : used[1]),
+        (usage == "" ? "-" : used[2]), verdict
+      exit verdict != "pass"
+    }' "$([[ -f "$report" ]] && echo "$report" || echo /dev/null)" || failed=1
+done
+exit $failed
