@@ -16,13 +16,18 @@ puts $out [format "build %s" $::env(SBR_BUILD)]
 puts $out [format "revision %s" $::env(SBR_REVISION)]
 
 set macros 0
+set physical 0
 foreach inst [$block getInsts] {
-  if { [[$inst getMaster] isBlock] } {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
     incr macros
+  } elseif { [$master getType] in {CORE_SPACER CORE_WELLTAP} } {
+    incr physical
   }
 }
 puts $out [format "instances %d" [llength [$block getInsts]]]
 puts $out [format "macros %d" $macros]
+puts $out [format "fill and tap cells %d" $physical]
 
 # Slack per corner
 foreach corner {WC BC} {

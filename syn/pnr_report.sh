@@ -11,8 +11,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${WORK_HOME:-$root/build/pnr}
 
-printf "%-20s %-58s %-9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n" \
-  unit build revision instances macros "WC setup" "WC hold" "BC setup" "BC hold" \
+printf "%-20s %-58s %-9s %9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n" \
+  unit build revision instances cells macros "WC setup" "WC hold" "BC setup" "BC hold" \
   drc open minutes "peak GB" verdict
 
 failed=0
@@ -44,14 +44,15 @@ for unit in "$@"; do
     $1 == "revision"                   { value["revision"] = $2 }
     $1 == "instances" && $2 ~ /^[0-9]+$/ { value["instances"] = $2 }
     $1 == "macros" && $2 ~ /^[0-9]+$/    { value["macros"] = $2 }
+    $1 == "fill" && $5 ~ /^[0-9]+$/      { value["fill"] = $5 }
     $3 == "worst" && $4 == "slack" && $5 ~ /^-?[0-9.]+$/ { value[$1 " " $2] = $5 }
     $1 == "router" && $2 == "violations" && $3 ~ /^[0-9]+$/ { value["drc"] = $3 }
     $1 == "unrouted" && $2 == "nets" && $3 ~ /^[0-9]+$/     { value["open"] = $3 }
     END {
-      split("build revision instances macros WC_setup WC_hold BC_setup BC_hold drc open", keys, " ")
+      split("build revision instances macros fill WC_setup WC_hold BC_setup BC_hold drc open", keys, " ")
       split(usage, used, " ")
       verdict = "pass"
-      for (i = 1; i <= 10; i++) {
+      for (i = 1; i <= 11; i++) {
         key = keys[i]
         gsub("_", " ", key)
         if (!(key in value)) {
@@ -60,15 +61,16 @@ for unit in "$@"; do
         }
       }
       if (usage == "") verdict = "FAIL (no flow logs)"
-      for (i = 5; i <= 8; i++) {
+      for (i = 6; i <= 9; i++) {
         key = keys[i]
         gsub("_", " ", key)
         if (value[key] != "-" && value[key] + 0 < 0) verdict = "FAIL (" key ")"
       }
       if (value["drc"] != "-" && value["drc"] + 0 > 0) verdict = "FAIL (router violations)"
       if (value["open"] != "-" && value["open"] + 0 > 0) verdict = "FAIL (unrouted nets)"
-      printf "%-20s %-58s %-9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n", unit,
-        value["build"], value["revision"], value["instances"], value["macros"],
+      cells = (value["fill"] == "-") ? "-" : value["instances"] - value["macros"] - value["fill"]
+      printf "%-20s %-58s %-9s %9s %9s %6s %9s %9s %9s %9s %5s %5s %7s %7s  %s\n", unit,
+        value["build"], value["revision"], value["instances"], cells, value["macros"],
         value["WC setup"], value["WC hold"], value["BC setup"], value["BC hold"],
         value["drc"], value["open"], (usage == "" ? "-" : used[1]),
         (usage == "" ? "-" : used[2]), verdict
