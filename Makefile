@@ -18,7 +18,7 @@ define newline
 
 endef
 
-.PHONY: all lint test elab formal model mutants mutants-all synth pnr clean
+.PHONY: all lint test elab formal model mutants mutants-all synth pnr gate clean
 
 all: lint test elab
 
@@ -107,6 +107,11 @@ endef
 pnr:
 	$(foreach unit,$(PNR_UNITS),$(call pnr_unit,$(unit))$(newline))
 	bash syn/pnr_report.sh $(PNR_UNITS)
+
+# Synthesized netlist of the smallest build under Icarus: reset from X and one
+# main-path test
+gate:
+	bash syn/gate.sh
 
 clean:
 	rm -rf $(BUILD)

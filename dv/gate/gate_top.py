@@ -1,0 +1,79 @@
+# ============================================================================
+# gate_top.py : gate-level reset and main-path tests of sbr_top
+# ============================================================================
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
+
+from sbr_model import arith
+from tb.base import SbrTest
+from tb.bench import PERIOD_NS, TestFailure
+from tb.traffic import Job
+
+CONTROL_OUTPUTS = ("s_axis_tready", "m_axis_tvalid", "m_axis_tlast", "s_axil_awready",
+                   "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid", "irq")
+HANDSHAKE_OUTPUTS = ("s_axis_tready", "m_axis_tvalid", "s_axil_awready", "s_axil_wready",
+                     "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid")
+DATA_INPUTS = ("s_axis_tdata", "s_axis_tkeep", "s_axis_tlast", "s_axis_tuser",
+               "s_axil_awaddr", "s_axil_awprot", "s_axil_wdata", "s_axil_wstrb",
+               "s_axil_araddr", "s_axil_arprot")
+IDLE_INPUTS = ("s_axis_tvalid", "m_axis_tready", "s_axil_awvalid", "s_axil_wvalid",
+               "s_axil_bready", "s_axil_arvalid", "s_axil_rready")
+
+RESET_CYCLES = 8
+WATCH_CYCLES = 400
+
+
+# The netlist starts with every flop and macro word at X
+@cocotb.test()
+async def reset_from_x(dut):
+    """Every control output is known from the first cycle of reset on, and no handshake
+    output is asserted while rst_n is low."""
+    dut.rst_n.value = 0
+    for name in IDLE_INPUTS + DATA_INPUTS:
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+    problems = []
+
+    async def watch(cycles, in_reset):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            for name in CONTROL_OUTPUTS:
+                value = getattr(dut, name).value
+                if not value.is_resolvable:
+                    problems.append(f"{name} = {value} at {get_sim_time('ns')} ns")
+                elif in_reset and name in HANDSHAKE_OUTPUTS and int(value):
+                    problems.append(f"{name} asserted in reset")
+
+    # one edge lets the asynchronous reset settle through the reset synchronizer
+    await RisingEdge(dut.clk)
+    await watch(RESET_CYCLES, in_reset=True)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await watch(WATCH_CYCLES, in_reset=False)
+    if problems:
+        raise TestFailure(f"{len(problems)} unknown or active control outputs, "
+                          f"first {problems[:4]}")
+
+
+@pyuvm.test()
+class GateMainPath(SbrTest):
+    """One root group of four children, two chunks each of sum, min and max."""
+
+    timeout_cycles = 60_000
+
+    async def body(self):
+        children = min(4, self.config.max_children)
+        jobs = []
+        for group, opcode in enumerate((arith.OP_SUM, arith.OP_MIN, arith.OP_MAX)):
+            cfg = await self.create(group, children=children, window_log2=1, quota=4)
+            jobs.append(Job(self.traffic, group, cfg, chunks=2, dtype=arith.DT_BF16,
+                            opcode=opcode, length=256, seed=11 + group))
+        await self.run_jobs(jobs, limit=30_000)
+        results = len(self.seen(kind="down"))
+        self.report("results", results)
+        if results != 2 * len(jobs):
+            raise TestFailure(f"{results} downward results, expected {2 * len(jobs)}")
