@@ -135,20 +135,37 @@ Other checks and their results:
 |---|---|---|
 | Unit testbenches (FP32 adder against softfloatpy, lane, widening and narrowing against ml-dtypes, SECDED, slot allocator, tracker, command engine) | pass | `make test` |
 | Top-level tests, `full` and `small` builds | 70 pytest cases pass (with the unit and model tests) | `make test` |
-| Top-level tests, the other five builds | CI_BUILDS_RESULT | `make test` |
-| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | COVERAGE_RESULT (target 90%) | `make coverage` |
-| Test plan cover points (drop reasons, commands in every group state, slot-state transitions, each egress class granted while the other two wait, corner cases) | COVERPOINT_RESULT | `make coverage` |
+| Top-level tests, the other five builds | pass, 95 pytest cases in all with the unit and model tests | `make test` |
+| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | line 98.6% (557 of 565 points), branch 97.7% (807 of 826) (target 90%) | `make coverage` |
+| Test plan cover points (drop reasons, commands in every group state, slot-state transitions, each egress class granted while the other two wait, corner cases) | 76 of 76 hit | `make coverage` |
 | Slot ownership and tracker completion at 8 slots, 4 children | proved (k-induction), covers reached | `make formal` |
 | Message protocol (root and inner node) and slot-op pipeline models | 4 runs pass, about 6 minutes; what they leave out is in `model/README.rst` | `make model` |
 | Mutants | see below | `make mutants` |
 | Lint, Verilator `-Wall` and slang, every build | clean | `make lint` |
 | Yosys structure check, every build | no latch, loop, undriven or multiply driven net | `make elab` |
 
-MUTANT_PARAGRAPH
+Of the 30 mutant rows in `dv/mutants/table.tsv` (deliberate test bugs, see
+`dv/mutants/README.rst`), 26 are killed by their tests and M03 by a
+SymbiYosys check that leaves undefined values free. M07 and M23 are proved
+equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
+in `dv/mutants/waivers.tsv`.
 
-CI_TIME_PARAGRAPH
+`.ci/run` took 35 minutes on eight cores (139 processor minutes), while
+layout runs used part of the machine. `make coverage` took about 20 minutes
+of it (7.5 minutes to build each 1,024-bit top level on one compile job,
+about 4 for each 512-bit one), `make formal` 4 minutes and `make mutants`
+10 minutes. A run on two cores has not been made; from the processor time it
+should take about 75 minutes.
 
-SYN_PARAGRAPH
+Synthesis, layout and the gate-level run are described in `syn/README.rst`.
+On the RTL of this release, `make pnr` has routed `sbr_lane` and `sbr_regs`
+(revision 839c408) with no router violation or unrouted net and positive
+setup and hold slack at both corners (`sbr_regs` before the EVENT2 register
+was added). `make gate` synthesized the smallest build (457,086 cells) and
+took it out of reset from unknown state with every control output known. The
+full-size `make synth` on this RTL was started and had not finished when this
+release was made; the last full-size figure (worst setup slack 465 ps) is
+from an earlier revision.
 
 ## Known issues
 
@@ -157,7 +174,10 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-KNOWN_ISSUES
+| Full-size synthesis not repeated | `make synth` on this RTL (stock flow memory limit, the decision queue in a 1R1W RAM) was started and had not finished. The last full-size result, 748,485 cells with 465 ps worst setup slack at the slow corner, is from an earlier revision. The new paths of this release (the class grant to the builder's read start, the 50-bit copy identity compare, the age-window subtract in the allocator) have not been timed. |
+| Layout of most units not done | `make pnr` lists every unit, but on this RTL only `sbr_lane` and `sbr_regs` are routed. `sbr_counters` (1,186 ps setup, 20 ps hold after global routing) and `sbr_group_table` (298 ps and 21 ps) were stopped in detailed routing to free cores. `sbr_agg_buffer` at the smallest build failed detailed placement twice (69 repair buffers inside the macro array found no row; a second run with a 100 um search distance had not finished after 40 minutes). `sbr_ingress`, `sbr_op_issue`, `sbr_cmd_engine`, `sbr_slot_alloc`, `sbr_tracker`, `sbr_accum_ctrl`, `sbr_result_builder`, `sbr_reliability`, `sbr_egress_sched` and `sbr_event_queue` have not been laid out on this RTL. |
+| Gate-level main-path test fails | In `make gate` at the smallest build, `s_axis_tready` of the netlist became unknown 596 cycles after the second reset, after the initialization sweep and three group creations, and the test stopped on it. The source of the unknown value has not been traced, so it is not known whether it is a real uninitialized path or pessimism of the cell models. |
+| Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
 | The copy identity test does not fail on the earlier engine | `test_identity` CopyHeldAcrossGenerationWrap passes also on the engine that matched copy requests by generation only, because there the copy was discarded for another reason, so no port-level case yet shows that the group and sequence match is needed. |
