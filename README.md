@@ -158,10 +158,10 @@ about 4 for each 512-bit one), `make formal` 4 minutes and `make mutants`
 should take about 75 minutes.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-On the RTL of this release, `make pnr` has routed `sbr_lane` and `sbr_regs`
-(revision 839c408) with no router violation or unrouted net and positive
-setup and hold slack at both corners (`sbr_regs` before the EVENT2 register
-was added). `make gate` synthesized the smallest build (457,086 cells) and
+`make pnr` has routed `sbr_lane`, whose RTL is unchanged in this release,
+and `sbr_regs`, before the EVENT2 register was added (revision 839c408), with
+no router violation or unrouted net and positive setup and hold slack at both
+corners. `make gate` synthesized the smallest build (457,086 cells) and
 took it out of reset from unknown state with every control output known. The
 full-size `make synth` on this RTL was started and had not finished when this
 release was made; the last full-size figure (worst setup slack 465 ps) is
@@ -175,7 +175,7 @@ review or a feature not built, with its reason.
 | Item | Reason |
 |---|---|
 | Full-size synthesis not repeated | `make synth` on this RTL (stock flow memory limit, the decision queue in a 1R1W RAM) was started and had not finished. The last full-size result, 748,485 cells with 465 ps worst setup slack at the slow corner, is from an earlier revision. The new paths of this release (the class grant to the builder's read start, the 50-bit copy identity compare, the age-window subtract in the allocator) have not been timed. |
-| Layout of most units not done | `make pnr` lists every unit, but on this RTL only `sbr_lane` and `sbr_regs` are routed. `sbr_counters` (1,186 ps setup, 20 ps hold after global routing) and `sbr_group_table` (298 ps and 21 ps) were stopped in detailed routing to free cores. `sbr_agg_buffer` at the smallest build failed detailed placement twice (69 repair buffers inside the macro array found no row; a second run with a 100 um search distance had not finished after 40 minutes). `sbr_ingress`, `sbr_op_issue`, `sbr_cmd_engine`, `sbr_slot_alloc`, `sbr_tracker`, `sbr_accum_ctrl`, `sbr_result_builder`, `sbr_reliability`, `sbr_egress_sched` and `sbr_event_queue` have not been laid out on this RTL. |
+| Layout of most units not done | `make pnr` lists every unit, but only `sbr_lane` (unchanged) and `sbr_regs` (before its EVENT2 change) are routed. `sbr_counters` (1,186 ps setup, 20 ps hold after global routing) and `sbr_group_table` (298 ps and 21 ps) were stopped in detailed routing to free cores. `sbr_agg_buffer` at the smallest build failed detailed placement twice (69 repair buffers inside the macro array found no row; a second run with a 100 um search distance had not finished after 40 minutes). `sbr_ingress`, `sbr_op_issue`, `sbr_cmd_engine`, `sbr_slot_alloc`, `sbr_tracker`, `sbr_accum_ctrl`, `sbr_result_builder`, `sbr_reliability`, `sbr_egress_sched` and `sbr_event_queue` have not been laid out on this RTL. |
 | Gate-level main-path test fails | In `make gate` at the smallest build, `s_axis_tready` and `m_axis_tvalid` of the netlist became unknown 596 cycles after the second reset, after the initialization sweep and three group creations, while the first contributions were accepted, and the test stopped on it. The source of the unknown value has not been traced, so it is not known whether a never-written buffer or table word read through the macro models (which return unknown data for it) or a real uninitialized path is the cause. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
