@@ -52,18 +52,8 @@ class IdentityTest(ReviewTest):
 
     async def dropped_records(self):
         """Event records as (code, group, seq, mcast, dest), read through EVENT2."""
-        records = []
-        async with self.csr.lock:
-            while True:
-                first = await self.csr.read32(regs.EVENT0)
-                if first == 0:
-                    break
-                seq = await self.csr.read32(regs.EVENT1)
-                where = await self.csr.read32(regs.EVENT2)
-                await self.csr.write32(regs.EVENT_POP, 1)
-                records.append((first & 0xFF, (first >> 18) & 0x3FF, seq,
-                                (where >> EVENT2_MCAST_BIT) & 1, where & EVENT2_DEST_MASK))
-        return records
+        return [(code, group, seq, (where >> EVENT2_MCAST_BIT) & 1, where & EVENT2_DEST_MASK)
+                for code, group, seq, _slot, where in await self.csr.events()]
 
 
 # ----------------------------------------------------------------------------
