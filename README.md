@@ -158,16 +158,15 @@ synthesis used part of the machine. `make coverage` took 28 minutes of it,
 made; from the processor time it should take about 75 minutes.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-`make synth` at full size passed on revision b313a2b with 82.9 ps of worst
-setup slack at the slow corner (771,506 cells and macros before buffering),
-and the two units changed after it were timed again alone. `syn/pnr.sh`, unit
+`make synth` at full size passed on revision ade16a5 with 204.4 ps of worst
+setup slack at the slow corner (776,637 cells and macros before buffering). `syn/pnr.sh`, unit
 by unit as `make pnr` runs it, routed `sbr_tracker`, `sbr_accum_ctrl`,
 `sbr_egress_sched`, `sbr_op_issue`, `sbr_group_table` and `sbr_regs` on this
 RTL, and
 `sbr_lane` on an earlier revision with the same RTL, with no router violation
 or unrouted net and positive setup and hold slack at both corners; the other
 units are listed under known issues. `make gate` synthesized the smallest
-build (458,974 cells) on revision c8ab0e6, before the two ingress changes,
+build (461,636 cells) on revision ade16a5,
 took it out of reset from unknown state with every control output known, and
 passed the main-path test with every control output known in every cycle.
 
@@ -178,11 +177,9 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Full-size synthesis on an earlier revision | `make synth` passed on revision b313a2b (771,506 cells and macros, worst setup slack 82.9 ps at the slow corner). The RTL changed after it in three places: the slot allocator's age stage (both ages registered before the window compare), and in ingress the accepted-header count (its successor registered) and the payload RAM write (registered). The two units were timed again alone (`syn/README.rst` sections 5.1 and 5.2), and the full size has not been synthesized again. |
 | Layout not complete | `make pnr` has not been run as one target. On this RTL `sbr_tracker`, `sbr_accum_ctrl`, `sbr_egress_sched`, `sbr_op_issue`, `sbr_group_table` and `sbr_regs` are routed with no router violation or unrouted net and positive setup and hold slack at both corners, and `sbr_lane` is routed on an earlier revision with the same RTL. `sbr_counters` and `sbr_ingress` were being laid out when this release was made. `sbr_event_queue`, `sbr_slot_alloc`, `sbr_agg_buffer`, `sbr_result_builder`, `sbr_reliability` and `sbr_cmd_engine` have not been laid out. `sbr_agg_buffer` failed detailed placement twice with the flow's macro placer (69 repair buffers inside its packed macro arrays found no row); `syn/macros_agg_buffer.tcl` now places its macros in stacks with row channels, checked through the power grid only. |
 | Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,748 cells), `sbr_reliability` (44,631) and `sbr_agg_buffer` (41,180) stay above the layout size of 40,000 cells at the smallest build, so laying them out needs a split into submodules or a run longer than the others. |
-| Command dispatch stage | The command engine's stage from the command queue head through dispatch to the parking buffer entry is 2,162 ps at 128 slots and 128 groups before placement (`syn/synth.sh sbr_cmd_engine` with `SBR_UNIT_IO=1`), which leaves about 440 ps for wires, and the unit has not been laid out. |
-| Gate-level run on an earlier revision | `make gate` passed on revision c8ab0e6. The two ingress changes after it (the registered payload RAM write and the accepted-header count) have not been simulated at gate level. |
+| Command dispatch stage | The command engine's stage from the command queue head through dispatch to the parking buffer entry is 2,162 ps at 128 slots and 128 groups before placement (`syn/synth.sh sbr_cmd_engine` with `SBR_UNIT_IO=1`), which leaves about 440 ps for wires; at full size it is the worst register-to-register stage, 2,216.6 ps with 383.4 ps of slack (`make synth` on revision ade16a5). The unit has not been laid out. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
