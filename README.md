@@ -159,13 +159,14 @@ made; from the processor time it should take about 75 minutes.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
 `make synth` at full size passed on revision ade16a5 with 204.4 ps of worst
-setup slack at the slow corner (776,637 cells and macros before buffering). `syn/pnr.sh`, unit
-by unit as `make pnr` runs it, routed `sbr_tracker`, `sbr_accum_ctrl`,
-`sbr_egress_sched`, `sbr_op_issue`, `sbr_group_table` and `sbr_regs` on this
-RTL, and
-`sbr_lane` on an earlier revision with the same RTL, with no router violation
-or unrouted net and positive setup and hold slack at both corners; the other
-units are listed under known issues. `make gate` synthesized the smallest
+setup slack at the slow corner (776,637 cells and macros before buffering).
+`syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
+`sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
+`sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and (at the
+smallest build) `sbr_slot_alloc` on this RTL, and `sbr_lane` on an earlier
+revision with the same RTL, with no router violation or unrouted net and
+positive setup and hold slack at both corners. The four units not laid out
+are listed under known issues. `make gate` synthesized the smallest
 build (461,636 cells) on revision ade16a5,
 took it out of reset from unknown state with every control output known, and
 passed the main-path test with every control output known in every cycle.
@@ -177,7 +178,7 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has not been run as one target. On this RTL `sbr_tracker`, `sbr_accum_ctrl`, `sbr_egress_sched`, `sbr_op_issue`, `sbr_group_table` and `sbr_regs` are routed with no router violation or unrouted net and positive setup and hold slack at both corners, and `sbr_lane` is routed on an earlier revision with the same RTL. `sbr_counters` and `sbr_ingress` were being laid out when this release was made. `sbr_event_queue`, `sbr_slot_alloc`, `sbr_agg_buffer`, `sbr_result_builder`, `sbr_reliability` and `sbr_cmd_engine` have not been laid out. `sbr_agg_buffer` failed detailed placement twice with the flow's macro placer (69 repair buffers inside its packed macro arrays found no row); `syn/macros_agg_buffer.tcl` now places its macros in stacks with row channels, checked through the power grid only. |
+| Layout not complete | `make pnr` has not been run as one target. `sbr_agg_buffer`, `sbr_result_builder`, `sbr_reliability` and `sbr_cmd_engine`, which are laid out at the smallest build (173,600 cells together), have not been laid out on this RTL. The detailed router of `syn/pnr.sh` took 6 to 8 processor minutes per 1,000 cells on the routed units, so these four need about 20 processor hours, and at most two layouts run at once on this 24 GB machine. `sbr_agg_buffer` failed detailed placement twice with the flow's macro placer (69 repair buffers inside its packed macro arrays found no row); `syn/macros_agg_buffer.tcl` now places its macros in stacks with row channels, checked through the power grid only. |
 | Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,748 cells), `sbr_reliability` (44,631) and `sbr_agg_buffer` (41,180) stay above the layout size of 40,000 cells at the smallest build, so laying them out needs a split into submodules or a run longer than the others. |
 | Command dispatch stage | The command engine's stage from the command queue head through dispatch to the parking buffer entry is 2,162 ps at 128 slots and 128 groups before placement (`syn/synth.sh sbr_cmd_engine` with `SBR_UNIT_IO=1`), which leaves about 440 ps for wires; at full size it is the worst register-to-register stage, 2,216.6 ps with 383.4 ps of slack (`make synth` on revision ade16a5). The unit has not been laid out. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
