@@ -42,6 +42,66 @@ if { [llength $macros] > 0 } {
 }
 
 # ============================================================================
+# Input-to-output paths
+# ============================================================================
+
+# Bits of one port share a line, keyed by the name without its indices
+proc port_bus {name} {
+  if { ![regexp {^([A-Za-z_][A-Za-z0-9_$]*)(\[[0-9]+\])*$} $name -> bus] } {
+    error "synth_timing: cannot read port name '$name'"
+  }
+  return $bus
+}
+
+set in_buses [dict create]
+foreach port $inputs {
+  dict lappend in_buses [port_bus [get_full_name $port]] $port
+}
+
+# Worst path to every output bit, then the worst per input bus
+set through_args [list -corner $corner -path_delay max -endpoint_path_count 1 \
+  -group_path_count [llength $outputs]]
+set reached [dict create]
+foreach path [find_timing_paths -from $inputs -to $outputs {*}$through_args] {
+  set end [get_property $path endpoint]
+  dict set reached [get_full_name $end] $end
+}
+
+set through [dict create]
+set covered [dict create]
+if { [dict size $reached] > 0 } {
+  set ends [dict values $reached]
+  dict for {in_bus ports} $in_buses {
+    foreach path [find_timing_paths -from $ports -to $ends {*}$through_args] {
+      set start [get_full_name [get_property $path startpoint]]
+      set end   [get_full_name [get_property $path endpoint]]
+      if { [port_bus $start] ne $in_bus || ![dict exists $reached $end] } {
+        error "synth_timing: path $start -> $end is not from $in_bus to an output"
+      }
+      set key   [list $in_bus [port_bus $end]]
+      set slack [get_property $path slack]
+      if { ![string is double -strict $slack] } {
+        error "synth_timing: slack '$slack' of $start -> $end is not a number"
+      }
+      if { ![dict exists $through $key] || $slack < [dict get $through $key] } {
+        dict set through $key $slack
+      }
+      dict set covered $end 1
+    }
+  }
+}
+if { [dict size $covered] != [dict size $reached] } {
+  error "synth_timing: [dict size $reached] outputs reached from inputs but\
+    [dict size $covered] traced to an input bus"
+}
+
+set through_rows [list]
+dict for {key slack} $through {
+  lappend through_rows [list {*}$key $slack]
+}
+set through_rows [lsort -real -index 2 $through_rows]
+
+# ============================================================================
 # Reports
 # ============================================================================
 
@@ -81,6 +141,17 @@ puts $out ""
 puts $out [format "total negative slack %.1f ps" \
   [sta::total_negative_slack -max -corner $corner]]
 puts $out [format "worst setup slack %.3f ps" [sta::worst_slack -max -corner $corner]]
+
+puts $out ""
+puts $out [format "%-10s %12s %12s  %s" ports "slack (ps)" "stage (ps)" "input -> output"]
+foreach row $through_rows {
+  lassign $row in_bus out_bus slack
+  puts $out [format "%-10s %12.1f %12.1f  %s -> %s" in2out $slack [expr {$period - $slack}] \
+    $in_bus $out_bus]
+}
+if { [llength $through_rows] == 0 } {
+  puts $out [format "%-10s %12s %12s" in2out - -]
+}
 close $out
 
 puts [exec cat $report]
