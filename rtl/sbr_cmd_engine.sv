@@ -38,6 +38,7 @@ module sbr_cmd_engine
   // --------------------------------------------------------------------------
   localparam int Contexts = CMD_CONTEXTS;
   localparam int QueueCountW = $clog2(CMD_QUEUE_DEPTH + 1);
+  localparam int RestCountW = $clog2(CMD_QUEUE_DEPTH);
   localparam int ComplCountW = $clog2(COMPL_QUEUE_DEPTH + 1);
   localparam int ParkCountW = $clog2(CMD_PARK_DEPTH + 1);
   localparam int Dispatch = Contexts;
@@ -138,11 +139,16 @@ module sbr_cmd_engine
   queue_entry_t                            push_entry;
   logic                                    push_fire;
   logic                                    queue_full;
-  logic                                    queue_empty;
   logic         [         QueueCountW-1:0] queue_count;
-  logic         [$bits(queue_entry_t)-1:0] head_bits;
   queue_entry_t                            head;
+  logic                                    head_valid;
+  logic                                    head_load;
+  queue_entry_t                            next_entry;
   logic                                    take;
+  logic                                    rest_full;
+  logic                                    rest_empty;
+  logic         [          RestCountW-1:0] rest_count;
+  logic         [$bits(queue_entry_t)-1:0] rest_bits;
 
   always_comb begin
     push_entry = decode(push_words);
@@ -154,21 +160,22 @@ module sbr_cmd_engine
 
   sbr_fifo #(
       .WIDTH($bits(queue_entry_t)),
-      .DEPTH(CMD_QUEUE_DEPTH)
+      .DEPTH(CMD_QUEUE_DEPTH - 1)
   ) u_cmd_queue (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (push_fire),
+      .push (push_fire && !(head_load && rest_empty)),
       .wdata(push_entry),
-      .full (queue_full),
-      .pop  (take),
-      .rdata(head_bits),
-      .empty(queue_empty),
-      .count(queue_count)
+      .full (rest_full),
+      .pop  (head_load && !rest_empty),
+      .rdata(rest_bits),
+      .empty(rest_empty),
+      .count(rest_count)
   );
 
-  assign head     = queue_entry_t'(head_bits);
-  assign cmd_free = QueueCountW'(CMD_QUEUE_DEPTH) - queue_count;
+  assign queue_full  = head_valid && rest_full;
+  assign queue_count = QueueCountW'(rest_count) + QueueCountW'(head_valid);
+  assign cmd_free    = QueueCountW'(CMD_QUEUE_DEPTH) - queue_count;
 
   // ==========================================================================
   // Context state and lookups
@@ -194,7 +201,6 @@ module sbr_cmd_engine
       ctx_busy[i] = (ctx_q[i].phase != CX_FREE);
       ctx_done[i] = (ctx_q[i].phase == CX_DONE);
       ctx_abortish[i] = (ctx_q[i].cmd.opcode == CMD_ABORT) || ctx_q[i].abort_pending;
-      head_match[i] = ctx_busy[i] && (ctx_q[i].cmd.group == head.cmd.group);
       rsp_match[i] = ctx_busy[i] && (ctx_q[i].cmd.group == cmd_rsp.group);
       idle_match[i] = ctx_busy[i] && (ctx_q[i].cmd.group == idle_group);
       op_req[i]       = (ctx_q[i].phase == CX_ISSUE) && !cancel[i] &&
@@ -285,7 +291,7 @@ module sbr_cmd_engine
   assign head_wait = !head.bad_group && !head_is_abort && !head_parked &&
       ((head_match & first_op_running) != '0);
 
-  assign head_live = !queue_empty && owed_room && !head_hold && !head_wait;
+  assign head_live = head_valid && owed_room && !head_hold && !head_wait;
   assign head_is_abort = (head.cmd.opcode == CMD_ABORT);
   assign head_busy = head_has_ctx && !head_is_abort && park_full;
   assign head_aborting = head_is_abort && ((head_match & ctx_abortish) != '0);
@@ -336,17 +342,20 @@ module sbr_cmd_engine
       .rst_n      (rst_n),
       .ins_valid  (dispatch_park),
       .ins_group  (head.cmd.group),
+      .ins_owner  (head_match),
       .ins_entry  (head.cmd),
       .full       (park_full),
       .count      (park_count),
       .doom_valid (dispatch_mark),
       .doom_group (head.cmd.group),
       .doom_count (park_doom_count),
+      .look_owner (compl_grant[Contexts-1:0]),
       .look_group (park_look_group),
       .look_hit   (park_hit),
       .look_doomed(park_doomed),
       .look_entry (park_entry),
-      .probe_group(head.cmd.group),
+      .probe_group(next_entry.cmd.group),
+      .probe_load (head_load),
       .probe_hit  (head_parked),
       .take       (park_take)
   );
@@ -362,8 +371,8 @@ module sbr_cmd_engine
   logic                  compl_full;
   logic                  compl_empty;
   logic                  compl_pushed_q;
-  logic   [Contexts-1:0] own_ready;
-  logic   [Contexts-1:0] doomed_ready;
+  logic   [Contexts-1:0] own_ready_q;
+  logic   [Contexts-1:0] doomed_ready_q;
   logic   [Contexts-1:0] grant_victim;
   logic   [Contexts-1:0] grant_own;
   logic   [Contexts-1:0] grant_doomed;
@@ -371,11 +380,7 @@ module sbr_cmd_engine
 
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
-      own_ready[i] = ctx_done[i] && !ctx_q[i].victim_valid &&
-          (ctx_q[i].abort_pending || (ctx_q[i].doomed == '0));
-      doomed_ready[i] = !ctx_q[i].victim_valid && !ctx_q[i].abort_pending &&
-          (ctx_q[i].doomed != '0);
-      compl_req[i] = ctx_q[i].victim_valid || own_ready[i] || doomed_ready[i];
+      compl_req[i] = ctx_q[i].victim_valid || own_ready_q[i] || doomed_ready_q[i];
     end
     compl_req[Dispatch] = head_live && head_imm;
   end
@@ -383,8 +388,8 @@ module sbr_cmd_engine
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
       grant_victim[i] = compl_grant[i] && ctx_q[i].victim_valid;
-      grant_own[i]    = compl_grant[i] && own_ready[i];
-      grant_doomed[i] = compl_grant[i] && doomed_ready[i];
+      grant_own[i]    = compl_grant[i] && own_ready_q[i];
+      grant_doomed[i] = compl_grant[i] && doomed_ready_q[i];
     end
   end
 
@@ -399,7 +404,7 @@ module sbr_cmd_engine
       .grant_valid(compl_any)
   );
 
-  // Winner's group for the parking lookup
+  // Winner's group, against which the parking buffer checks its owner lookup
   always_comb begin
     park_look_group = '0;
     for (int i = 0; i < Contexts; i++) begin
@@ -717,6 +722,73 @@ module sbr_cmd_engine
     end
   end
 
+  // Completion readiness is registered from the next context state, which
+  // keeps the context decode off the completion arbiter's inputs. A context's
+  // own completion waits for its victim and its doomed commands.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_ready_q    <= '0;
+      doomed_ready_q <= '0;
+    end else begin
+      for (int i = 0; i < Contexts; i++) begin
+        own_ready_q[i] <= (ctx_d[i].phase == CX_DONE) && !ctx_d[i].victim_valid &&
+            (ctx_d[i].abort_pending || (ctx_d[i].doomed == '0));
+        doomed_ready_q[i] <= !ctx_d[i].victim_valid && !ctx_d[i].abort_pending &&
+            (ctx_d[i].doomed != '0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Queue head
+  // ==========================================================================
+
+  // The head and its group compare with every context are registered a cycle
+  // ahead, so dispatch starts from flops. The head register is one of the
+  // queue's entries, and a push into an empty queue goes straight to it, as it
+  // would in a show-ahead FIFO.
+  logic [Contexts-1:0] head_group_q;
+  logic [Contexts-1:0] next_group_match;
+  logic                head_next_same;
+
+  assign head_load  = !head_valid || take;
+  assign next_entry = rest_empty ? push_entry : queue_entry_t'(rest_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      head       <= '0;
+    end else if (head_load) begin
+      head_valid <= !rest_empty || push_fire;
+      head       <= next_entry;
+    end
+  end
+
+  // Compares for busy contexts only. A busy context keeps its group through
+  // handover and abort takeover, so only a start or a new head changes one.
+  always_comb begin
+    for (int i = 0; i < Contexts; i++) begin
+      next_group_match[i] = (ctx_q[i].cmd.group == next_entry.cmd.group);
+    end
+  end
+
+  assign head_next_same = (head.cmd.group == next_entry.cmd.group);
+  assign head_match     = ctx_busy & head_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_group_q <= '0;
+    end else begin
+      for (int i = 0; i < Contexts; i++) begin
+        if (dispatch_start && free_pick[i]) begin
+          head_group_q[i] <= head_next_same;
+        end else if (head_load) begin
+          head_group_q[i] <= next_group_match[i];
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -738,12 +810,25 @@ module sbr_cmd_engine
   logic [Contexts-1:0] abort_pending_vec;
   logic [Contexts-1:0] doomed_vec;
   logic [Contexts-1:0] victim_vec;
+  logic [Contexts-1:0] head_match_direct;
+  logic [Contexts-1:0] own_ready_direct;
+  logic [Contexts-1:0] doomed_ready_direct;
 
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
       abort_pending_vec[i] = ctx_q[i].abort_pending;
       doomed_vec[i]        = (ctx_q[i].doomed != '0);
       victim_vec[i]        = ctx_q[i].victim_valid;
+      head_match_direct[i] = ctx_busy[i] && (ctx_q[i].cmd.group == head.cmd.group);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Contexts; i++) begin
+      own_ready_direct[i] = ctx_done[i] && !ctx_q[i].victim_valid &&
+          (ctx_q[i].abort_pending || (ctx_q[i].doomed == '0));
+      doomed_ready_direct[i] = !ctx_q[i].victim_valid && !ctx_q[i].abort_pending &&
+          (ctx_q[i].doomed != '0);
     end
   end
 
@@ -890,6 +975,17 @@ module sbr_cmd_engine
 
   a_push_ready_init :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !init_done |-> !push_ready);
+
+  // Registered head state and completion readiness
+  a_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !rest_empty |-> head_valid);
+
+  a_head_match :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_match == head_match_direct);
+
+  a_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (own_ready_q == own_ready_direct) && (doomed_ready_q == doomed_ready_direct));
 
   function automatic logic [Contexts-1:0] ctx_phase_mask(logic is_walk);
     logic [Contexts-1:0] mask;
