@@ -204,7 +204,10 @@ module sbr_result_builder
   logic                    issue_final;
   logic      [  OpenW-1:0] checks_open;
 
+  logic                    start_cycle;
   logic                    copy_gen_ok;
+  logic                    copy_seen;
+  logic                    copy_seen_ok;
   logic                    port_free;
   logic                    room;
   logic                    start_ok;
@@ -216,17 +219,34 @@ module sbr_result_builder
   logic                    go_known;
   pkt_meta_t               go_meta;
 
-  // Egress grants at most one class, so the read order is the packet order
+  // Start conditions are registered, so only the grants reach read_start.
+  // The copy queue holds its head until it is taken, which lets the head's
+  // generation check be registered too. A copy started in the cycle its slot
+  // is released is then discarded after its read.
   assign copy_gen_ok = (copy.gen == slot_gen[copy.slot[SlotBits-1:0]]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_cycle  <= 1'b0;
+      copy_seen    <= 1'b0;
+      copy_seen_ok <= 1'b0;
+    end else begin
+      start_cycle  <= (phase == StartPhase - 1'b1);
+      copy_seen    <= copy_valid && !copy_ready;
+      copy_seen_ok <= copy_gen_ok;
+    end
+  end
+
+  // Egress grants at most one class, so the read order is the packet order
   assign port_free = !rd_active || issue_final;
 
-  assign start_ok = (phase == StartPhase) && (buf_free != '0) && port_free && room;
-  assign go_copy = start_ok && grant_copy && copy_valid && copy_gen_ok;
+  assign start_ok = start_cycle && (buf_free != '0) && port_free && room;
+  assign go_copy = start_ok && grant_copy && copy_seen && copy_seen_ok;
   assign go_new = start_ok && grant_result && cand_valid;
   assign go = go_copy || go_new;
 
   // A copy whose slot has moved on is dropped without a count
-  assign copy_ready = go_copy || (copy_valid && !copy_gen_ok);
+  assign copy_ready = go_copy || (copy_seen && !copy_seen_ok);
   assign cand_take = go_new;
   assign lookup_valid = go_copy;
 
@@ -696,6 +716,18 @@ module sbr_result_builder
 
   a_copy_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) copy_ready |-> copy_valid);
+
+  a_copy_seen_held :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_seen |-> copy_valid);
+
+  // A registered check stays true until the slot's release arrives
+  a_copy_seen_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_seen && copy_seen_ok && !(release_valid && (release_slot == copy.slot)) |->
+      copy_gen_ok);
+
+  a_start_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_cycle == (phase == StartPhase));
 
   a_new_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n)

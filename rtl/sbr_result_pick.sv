@@ -86,7 +86,7 @@ module sbr_result_pick
   assign pend_accept   = pend_valid && pend_gen_ok && !pend_released;
 
   // ==========================================================================
-  // Held candidate and direct path
+  // Held candidate
   // ==========================================================================
 
   logic      [CFG.SLOTS-1:0] pending;
@@ -100,27 +100,26 @@ module sbr_result_pick
   pkt_meta_t                 hold_meta;
   logic                      hold_live;
   logic                      direct;
-  logic                      direct_take;
   logic                      hold_take;
 
   assign pending_any = |pending;
   assign any_pending = pending_any;
 
-  // The held slot must still be pending, and a release arriving now drops it
-  assign hold_live = hold_valid && pending[hold_slot] &&
-      !(release_valid && (release_index == hold_slot));
+  // The candidate comes from registers only, so no input reaches the read
+  // start in its own cycle. A release in the take cycle therefore does not
+  // stop the read, and the generation check after the last row discards it.
+  assign hold_live = hold_valid && pending[hold_slot];
 
-  // An idle picker lets a pend through without the tree
+  // An idle picker loads a pend into the candidate without the tree
   assign direct = pend_accept && !hold_valid && !pick_busy && !pending_any;
 
-  assign cand_valid = hold_live || direct;
-  assign cand_slot = SLOT_W'(hold_valid ? hold_slot : pend_index);
-  assign cand_meta_known = hold_valid ? hold_known : 1'b1;
-  assign cand_gen = hold_valid ? hold_gen : pend.gen;
-  assign cand_meta = hold_valid ? hold_meta : pend.meta;
+  assign cand_valid = hold_live;
+  assign cand_slot = SLOT_W'(hold_slot);
+  assign cand_meta_known = hold_known;
+  assign cand_gen = hold_gen;
+  assign cand_meta = hold_meta;
 
-  assign hold_take = cand_take && hold_valid;
-  assign direct_take = cand_take && !hold_valid;
+  assign hold_take = cand_take;
 
   // ==========================================================================
   // Pick tree
@@ -201,7 +200,7 @@ module sbr_result_pick
     end
   end
 
-  // A pend let through directly moves the pointer as a pick would, so every
+  // A pend loaded directly moves the pointer as a pick would, so every
   // candidate lies in the rotation and no waiting slot is passed twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +227,7 @@ module sbr_result_pick
       if (hold_take || (hold_valid && !hold_live)) begin
         hold_valid <= 1'b0;
       end
-      if (direct && !direct_take) begin
+      if (direct) begin
         hold_valid <= 1'b1;
         hold_slot  <= pend_index;
         hold_known <= 1'b1;
@@ -256,7 +255,7 @@ module sbr_result_pick
       if (hold_take) begin
         pending[hold_slot] <= 1'b0;
       end
-      if (pend_accept && !direct_take) begin
+      if (pend_accept) begin
         pending[pend_index] <= 1'b1;
       end
       if (release_valid) begin
@@ -368,6 +367,13 @@ module sbr_result_pick
 
   a_direct_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) direct |-> !launch && !tree_valid);
+
+  // A pend loaded directly is offered from the next cycle on
+  a_direct_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct |=> cand_valid && (cand_slot == SLOT_W'($past(
+      pend_index
+  ))));
 
   a_taken_bit_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) taken_alone |=> !pending[taken_slot]);
