@@ -120,9 +120,9 @@ default build, with no egress backpressure. Each test prints its figure as a
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Ingress acceptance, 1 KiB BF16, 16 children, 64 groups, window 4 | at least 97% | 100.0% of 69,000 cycles, no drop | `test_traffic` FullRate |
-| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 32 worst, 30.2 mean | `test_traffic` FullRate |
-| The same for an isolated chunk | at most 48 cycles | 31 | `test_traffic` IsolatedLatency |
-| The same when the last child of 64 groups sends back to back | at most 48 cycles | 31 | `test_review_latency` LastChildLatency |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 36 worst, 34.2 mean | `test_traffic` FullRate |
+| The same for an isolated chunk | at most 48 cycles | 35 | `test_traffic` IsolatedLatency |
+| The same when the last child of 64 groups sends back to back | at most 48 cycles | 35 | `test_review_latency` LastChildLatency |
 | Throughput of 32 running groups while 100 commands run on others | at least 98% of the rate before | 100.05%, no drop | `test_traffic` ReconfigChurn |
 | Abort completion, one-row headers on every issue slot | 492 cycles (specification bound) | 436 | `test_review` AbortBoundUnderHeaders |
 | Header beat to its decision, one-row packets back to back | 7 cycles alone, 104 with spawned ops (specification bound) | 7 alone, 77 worst with receipt acks | `test_header_lag` |
@@ -136,7 +136,7 @@ Other checks and their results:
 | Unit testbenches (FP32 adder against softfloatpy, lane, widening and narrowing against ml-dtypes, SECDED, slot allocator, tracker, command engine) | pass | `make test` |
 | Top-level tests, `full` and `small` builds | 74 pytest cases pass (with the unit and model tests) | `make test` |
 | Top-level tests, the other five builds | pass, 99 pytest cases in all with the unit and model tests | `make test` |
-| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | line 98.6% (557 of 565 points), branch 97.7% (811 of 830) (target 90%) | `make coverage` |
+| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | line 98.6% (574 of 582 points), branch 97.8% (825 of 844) (target 90%) | `make coverage` |
 | Test plan cover points (drop reasons, commands in every group state, slot-state transitions, each egress class granted while the other two wait, corner cases) | 76 of 76 hit | `make coverage` |
 | Slot ownership and tracker completion at 8 slots, 4 children | proved (k-induction), covers reached | `make formal` |
 | Message protocol (root and inner node) and slot-op pipeline models | 4 runs pass, about 6 minutes; what they leave out is in `model/README.rst` | `make model` |
@@ -151,25 +151,36 @@ SymbiYosys check that leaves undefined values free. M07 and M23 are proved
 equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
 in `dv/mutants/waivers.tsv`.
 
-`.ci/run` passed on a clean clone with an empty HOME in 46 minutes on eight
-cores (143 processor minutes), while two layout runs and a gate-level
-synthesis used part of the machine. `make coverage` took 28 minutes of it,
-`make formal` about 4 and `make mutants` 12. A run on two cores has not been
-made; from the processor time it should take about 75 minutes.
+`.ci/run` passed on a clean clone of revision d21cc35 with an empty HOME,
+restricted to two cores (`taskset -c 0,1`, so that `nproc` gives 2), in 76
+minutes, while the other six cores ran synthesis and layout. `make coverage`
+took 39 minutes of it, `make formal` about 4 and `make mutants` 31. On eight
+cores it passed on revision ade16a5 in 46 minutes (143 processor minutes),
+with two layout runs and a gate-level synthesis on part of the machine, and
+it has not been timed on eight cores on this revision.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-`make synth` at full size passed on revision ade16a5 with 204.4 ps of worst
-setup slack at the slow corner (776,637 cells and macros before buffering).
+`make synth` at full size was run on revision d21cc35. Yosys finished
+(778,292 cells and macros, 89 minutes), but its slow-corner timing step had
+not finished when this release was made, so no slack is reported for it. It
+passed on revision ade16a5 with 204.4 ps of worst setup slack at the slow
+corner.
 `syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
 `sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
-`sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and (at the
-smallest build) `sbr_slot_alloc` on this RTL, and `sbr_lane` on an earlier
-revision with the same RTL, with no router violation or unrouted net and
-positive setup and hold slack at both corners. The four units not laid out
-are listed under known issues. `make gate` synthesized the smallest
-build (461,636 cells) on revision ade16a5,
-took it out of reset from unknown state with every control output known, and
-passed the main-path test with every control output known in every cycle.
+`sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and, at the
+smallest build, `sbr_slot_alloc` and `sbr_reliability` on RTL identical to this
+release, and `sbr_lane` on an earlier revision whose elaborated RTL is the
+same, with no router violation or unrouted net and positive setup and hold
+slack at both corners. `sbr_result_builder` was laid out through global
+routing with positive setup slack, but its detailed routing had not finished
+when this release was made. `sbr_agg_buffer` does not close and
+`sbr_cmd_engine` has not been laid out (known issues). `make gate`
+synthesized the smallest build (464,223 cells) on revision d21cc35, took it
+out of reset from unknown state with every control output known, and passed
+the main-path test with every control output known in every cycle.
+
+This release is not named 1.0, because the layout of every unit at both
+corners is not complete.
 
 ## Known issues
 
@@ -178,9 +189,11 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has not been run as one target. `sbr_agg_buffer`, `sbr_result_builder`, `sbr_reliability` and `sbr_cmd_engine`, which are laid out at the smallest build (173,600 cells together), have not been laid out on this RTL. The detailed router of `syn/pnr.sh` took 6 to 8 processor minutes per 1,000 cells on the routed units, so these four need about 20 processor hours, and at most two layouts run at once on this 24 GB machine. `sbr_agg_buffer` failed detailed placement twice with the flow's macro placer (69 repair buffers inside its packed macro arrays found no row); `syn/macros_agg_buffer.tcl` now places its macros in stacks with row channels, checked through the power grid only. |
-| Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,748 cells), `sbr_reliability` (44,631) and `sbr_agg_buffer` (41,180) stay above the layout size of 40,000 cells at the smallest build, so laying them out needs a split into submodules or a run longer than the others. |
-| Command dispatch stage | The command engine's stage from the command queue head through dispatch to the parking buffer entry is 2,162 ps at 128 slots and 128 groups before placement (`syn/synth.sh sbr_cmd_engine` with `SBR_UNIT_IO=1`), which leaves about 440 ps for wires; at full size it is the worst register-to-register stage, 2,216.6 ps with 383.4 ps of slack (`make synth` on revision ade16a5). The unit has not been laid out. |
+| Aggregation buffer layout | `sbr_agg_buffer` does not close. Its third layout, the first with the macro stacks of `syn/macros_agg_buffer.tcl` (revision 069dee0, smallest build, 41,328 cells), placed with 91.4 ps of setup slack and stopped in clock tree synthesis: the clock tree to its 148 macros moves the macro paths by about 750 ps, which leaves -305.5 ps of setup slack at WC from the macro read data through the SECDED decoders to `rmw_rd_ded` and `res_rd_sbe`, and -215.5 ps of hold slack at the macro write data when hold repair reached the flow's buffer limit. Every port of the unit meets a macro through logic alone, so the port budgets of the constraints cannot hold the insertion delay. Closing it needs registers on both sides of the macros, which changes the accumulator's 4-phase schedule, or unit constraints that carry the clock insertion delay. The two earlier attempts, with the flow's macro placer, failed in detailed placement. |
+| Layouts not finished | `sbr_cmd_engine` (57,977 cells at the smallest build) has not been laid out on this RTL. `sbr_reliability` (42,632 cells) took 150 minutes on four cores and 14.1 GB, so this unit needs about three hours and 18 GB alone, which did not fit beside the other runs on this release. `sbr_result_builder` passed global routing with 380.5 ps of setup slack at WC, and its detailed routing (1,328 violations after the second pass) had not finished. `make pnr` has not been run as one target. |
+| Full-size timing of this revision | `make synth` on revision d21cc35 finished synthesis but not its slow-corner timing step within the time of this release, so the full-size slack of this RTL is not measured. The last measured slack, 204.4 ps on revision ade16a5, predates the command engine and builder changes. |
+| Stages across unit boundaries | Sixty register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,817.1 ps before wires, the copy handshake from the reliability unit through the builder and egress back to the reliability unit. Each is listed with its figure in `syn/README.rst` section 5.2. |
+| Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. `sbr_reliability` (42,632) was laid out whole. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
