@@ -160,11 +160,9 @@ with two layout runs and a gate-level synthesis on part of the machine, and
 it has not been timed on eight cores on this revision.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-`make synth` at full size was run on revision d21cc35. Yosys finished
-(778,292 cells and macros, 89 minutes), but its slow-corner timing step had
-not finished when this release was made, so no slack is reported for it. It
-passed on revision ade16a5 with 204.4 ps of worst setup slack at the slow
-corner.
+`make synth` at full size passed on the RTL of revision d21cc35 with 145.8 ps
+of worst setup slack at the slow corner (778,292 cells and macros before
+buffering).
 `syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
 `sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
 `sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and, at the
@@ -191,7 +189,6 @@ review or a feature not built, with its reason.
 |---|---|
 | Aggregation buffer layout | `sbr_agg_buffer` does not close. Its third layout, the first with the macro stacks of `syn/macros_agg_buffer.tcl` (revision 069dee0, smallest build, 41,328 cells), placed with 91.4 ps of setup slack and stopped in clock tree synthesis: the clock tree to its 148 macros moves the macro paths by about 750 ps, which leaves -305.5 ps of setup slack at WC from the macro read data through the SECDED decoders to `rmw_rd_ded` and `res_rd_sbe`, and -215.5 ps of hold slack at the macro write data when hold repair reached the flow's buffer limit. Every port of the unit meets a macro through logic alone, so the port budgets of the constraints cannot hold the insertion delay. Closing it needs registers on both sides of the macros, which changes the accumulator's 4-phase schedule, or unit constraints that carry the clock insertion delay. The two earlier attempts, with the flow's macro placer, failed in detailed placement. |
 | Layouts not finished | `sbr_cmd_engine` (57,977 cells at the smallest build) has not been laid out on this RTL. `sbr_reliability` (42,632 cells) took 150 minutes on four cores and 14.1 GB, so this unit needs about three hours and 18 GB alone, which did not fit beside the other runs on this release. `sbr_result_builder` passed global routing with 380.5 ps of setup slack at WC, and its detailed routing (1,328 violations after the second pass) had not finished. `make pnr` has not been run as one target. |
-| Full-size timing of this revision | `make synth` on revision d21cc35 finished synthesis but not its slow-corner timing step within the time of this release, so the full-size slack of this RTL is not measured. The last measured slack, 204.4 ps on revision ade16a5, predates the command engine and builder changes. |
 | Stages across unit boundaries | Sixty register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,817.1 ps before wires, the copy handshake from the reliability unit through the builder and egress back to the reliability unit. Each is listed with its figure in `syn/README.rst` section 5.2. |
 | Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. `sbr_reliability` (42,632) was laid out whole. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
