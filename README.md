@@ -166,13 +166,11 @@ buffering).
 `syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
 `sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
 `sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and, at the
-smallest build, `sbr_slot_alloc` and `sbr_reliability` on RTL identical to this
-release, and `sbr_lane` on an earlier revision whose elaborated RTL is the
-same, with no router violation or unrouted net and positive setup and hold
-slack at both corners. `sbr_result_builder` was laid out through global
-routing with positive setup slack, but its detailed routing had not finished
-when this release was made. `sbr_agg_buffer` does not close and
-`sbr_cmd_engine` has not been laid out (known issues). `make gate`
+smallest build, `sbr_slot_alloc`, `sbr_reliability` and `sbr_result_builder`
+on RTL identical to this release, and `sbr_lane` on an earlier revision whose
+elaborated RTL is the same, with no router violation or unrouted net and
+positive setup and hold slack at both corners. `sbr_agg_buffer` does not close
+and `sbr_cmd_engine` has not been laid out (known issues). `make gate`
 synthesized the smallest build (464,223 cells) on revision d21cc35, took it
 out of reset from unknown state with every control output known, and passed
 the main-path test with every control output known in every cycle.
@@ -188,7 +186,7 @@ review or a feature not built, with its reason.
 | Item | Reason |
 |---|---|
 | Aggregation buffer layout | `sbr_agg_buffer` does not close. Its third layout, the first with the macro stacks of `syn/macros_agg_buffer.tcl` (revision 069dee0, smallest build, 41,328 cells), placed with 91.4 ps of setup slack and stopped in clock tree synthesis: the clock tree to its 148 macros moves the macro paths by about 750 ps, which leaves -305.5 ps of setup slack at WC from the macro read data through the SECDED decoders to `rmw_rd_ded` and `res_rd_sbe`, and -215.5 ps of hold slack at the macro write data when hold repair reached the flow's buffer limit. Every port of the unit meets a macro through logic alone, so the port budgets of the constraints cannot hold the insertion delay. Closing it needs registers on both sides of the macros, which changes the accumulator's 4-phase schedule, or unit constraints that carry the clock insertion delay. The two earlier attempts, with the flow's macro placer, failed in detailed placement. |
-| Layouts not finished | `sbr_cmd_engine` (57,977 cells at the smallest build) has not been laid out on this RTL. `sbr_reliability` (42,632 cells) took 150 minutes on four cores and 14.1 GB, so this unit needs about three hours and 18 GB alone, which did not fit beside the other runs on this release. `sbr_result_builder` passed global routing with 380.5 ps of setup slack at WC, and its detailed routing (1,328 violations after the second pass) had not finished. `make pnr` has not been run as one target. |
+| Layouts not finished | `sbr_cmd_engine` (57,977 cells at the smallest build) has not been laid out on this RTL. `sbr_reliability` (42,632 cells) took 150 minutes on four cores and 14.1 GB, so this unit needs about three hours and 18 GB alone, which did not fit beside the other runs on this release. `make pnr` has not been run as one target. |
 | Stages across unit boundaries | Sixty register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,817.1 ps before wires, the copy handshake from the reliability unit through the builder and egress back to the reliability unit. Each is listed with its figure in `syn/README.rst` section 5.2. |
 | Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. `sbr_reliability` (42,632) was laid out whole. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
