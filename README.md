@@ -166,17 +166,19 @@ buffering).
 `syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
 `sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
 `sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and, at the
-smallest build, `sbr_slot_alloc`, `sbr_reliability` and `sbr_result_builder`
-on RTL identical to this release, and `sbr_lane` on an earlier revision whose
-elaborated RTL is the same, with no router violation or unrouted net and
-positive setup and hold slack at both corners. `sbr_agg_buffer` does not close
-and `sbr_cmd_engine` has not been laid out (known issues). `make gate`
+smallest build, `sbr_slot_alloc`, `sbr_reliability`, `sbr_result_builder` and
+`sbr_cmd_engine` on RTL identical to this release, and `sbr_lane` on an
+earlier revision whose elaborated RTL is the same, with no router violation or
+unrouted net and positive setup and hold slack at both corners.
+`sbr_agg_buffer` does not close (known issues). `make gate`
 synthesized the smallest build (464,223 cells) on revision d21cc35, took it
 out of reset from unknown state with every control output known, and passed
 the main-path test with every control output known in every cycle.
 
-This release is not named 1.0, because the layout of every unit at both
-corners is not complete.
+This release is not named 1.0, because one unit, `sbr_agg_buffer`, does not
+close at layout: after three attempts its best result still has negative
+setup and hold slack at the slow corner (known issues). Every other unit is
+routed clean at both corners on the release RTL.
 
 ## Known issues
 
@@ -186,9 +188,9 @@ review or a feature not built, with its reason.
 | Item | Reason |
 |---|---|
 | Aggregation buffer layout | `sbr_agg_buffer` does not close. Its third layout, the first with the macro stacks of `syn/macros_agg_buffer.tcl` (revision 069dee0, smallest build, 41,328 cells), placed with 91.4 ps of setup slack and stopped in clock tree synthesis: the clock tree to its 148 macros moves the macro paths by about 750 ps, which leaves -305.5 ps of setup slack at WC from the macro read data through the SECDED decoders to `rmw_rd_ded` and `res_rd_sbe`, and -215.5 ps of hold slack at the macro write data when hold repair reached the flow's buffer limit. Every port of the unit meets a macro through logic alone, so the port budgets of the constraints cannot hold the insertion delay. Closing it needs registers on both sides of the macros, which changes the accumulator's 4-phase schedule, or unit constraints that carry the clock insertion delay. The two earlier attempts, with the flow's macro placer, failed in detailed placement. |
-| Layouts not finished | `sbr_cmd_engine` (57,977 cells at the smallest build) has not been laid out on this RTL. `sbr_reliability` (42,632 cells) took 150 minutes on four cores and 14.1 GB, so this unit needs about three hours and 18 GB alone, which did not fit beside the other runs on this release. `make pnr` has not been run as one target. |
+| `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, two at a time. The run times of the routed units in `syn/README.rst` section 5.3 add up to 1,018 minutes, about 17 hours one after another, before `sbr_agg_buffer`. |
 | Stages across unit boundaries | Sixty register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,817.1 ps before wires, the copy handshake from the reliability unit through the builder and egress back to the reliability unit. Each is listed with its figure in `syn/README.rst` section 5.2. |
-| Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. `sbr_reliability` (42,632) was laid out whole. |
+| Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells), `sbr_reliability` (42,632) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. The first two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
