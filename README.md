@@ -154,7 +154,10 @@ in `dv/mutants/waivers.tsv`.
 `.ci/run` passed on a clean clone of revision d21cc35 with an empty HOME,
 restricted to two cores (`taskset -c 0,1`, so that `nproc` gives 2), in 76
 minutes, while the other six cores ran synthesis and layout. `make coverage`
-took 39 minutes of it, `make formal` about 4 and `make mutants` 31. On eight
+took 39 minutes of it, `make formal` about 4 and `make mutants` 31. On six
+cores (`nproc` gives 6) it passed on a clean clone of revision f242157, whose
+code is that of d21cc35, with an empty HOME in 38 minutes, while a layout
+finished its last steps on the same machine during the first 15. On eight
 cores it passed on revision ade16a5 in 46 minutes (143 processor minutes),
 with two layout runs and a gate-level synthesis on part of the machine, and
 it has not been timed on eight cores on this revision.
