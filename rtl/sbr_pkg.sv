@@ -85,6 +85,16 @@ package sbr_pkg;
   localparam int EVT_SOURCES = 6;
   localparam int AXIL_ADDR_W = 12;
 
+  // Aggregation buffer schedule, seen at the buffer's ports. A read returns
+  // its decoded word from the buffer's output flops BUF_READ_LATENCY cycles
+  // after its request, an RMW write follows its read by RMW_LOOP cycles, and
+  // the banks are offsets from the phase counter.
+  localparam int BUF_READ_LATENCY = 3;
+  localparam int RMW_LOOP = 7;
+  localparam logic [1:0] RMW_WRITE_BANK = 2'd1;
+  localparam logic [1:0] RESULT_READ_BANK_A = 2'd2;
+  localparam logic [1:0] RESULT_READ_BANK_B = 2'd3;
+
   function automatic int lanes(sbr_cfg_t cfg);
     return cfg.STREAM_BITS / 16;
   endfunction
