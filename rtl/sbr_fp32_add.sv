@@ -111,6 +111,9 @@ module sbr_fp32_add (
   logic            s1_nan;
   logic            s1_inf;
 
+  // Stage valid flags are equal in every lane and are kept, because Yosys would
+  // otherwise merge them into one flop that drives the enables of all lanes.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -154,6 +157,7 @@ module sbr_fp32_add (
   logic            s2_nan;
   logic            s2_inf;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -223,6 +227,7 @@ module sbr_fp32_add (
   logic            s3_nan;
   logic            s3_inf;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;

@@ -98,25 +98,44 @@ module sbr_lane
   logic [Stages-1:0] adder_pipe;
   logic [      31:0] side_pipe   [Stages];
 
+  // The valid and type-select flops are equal in every lane and are kept, because
+  // Yosys would otherwise merge them into one flop that drives all lanes.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe  <= '0;
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[Stages-2:0], in_valid};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      adder_pipe[0] <= use_adder;
+    end
+    for (int i = 1; i < Stages; i++) begin
+      if (valid_pipe[i-1]) begin
+        adder_pipe[i] <= adder_pipe[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       poison_pipe <= '0;
     end else begin
-      valid_pipe  <= {valid_pipe[Stages-2:0], in_valid};
       poison_pipe <= {poison_pipe[Stages-2:0], in_valid && poison_in};
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      adder_pipe[0] <= use_adder;
-      side_pipe[0]  <= side_value;
+      side_pipe[0] <= side_value;
     end
     for (int i = 1; i < Stages; i++) begin
       if (valid_pipe[i-1]) begin
-        adder_pipe[i] <= adder_pipe[i-1];
-        side_pipe[i]  <= side_pipe[i-1];
+        side_pipe[i] <= side_pipe[i-1];
       end
     end
   end
