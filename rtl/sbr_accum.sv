@@ -57,9 +57,8 @@ module sbr_accum
   red_op_e                          d_opcode;
   dtype_e                           d_dtype;
   logic                             d_overwrite;
-  logic                             x_valid;
-  logic                             x_forward;
-  logic                             x_pad;
+  logic                             d_forward;
+  logic                             d_pad;
   logic    [CFG.STREAM_BITS/16-1:0] x_sbe;
   logic    [CFG.STREAM_BITS/16-1:0] x_ded;
   logic                             lanes_valid;
@@ -98,9 +97,8 @@ module sbr_accum
       .d_opcode     (d_opcode),
       .d_dtype      (d_dtype),
       .d_overwrite  (d_overwrite),
-      .x_valid      (x_valid),
-      .x_forward    (x_forward),
-      .x_pad        (x_pad),
+      .d_forward    (d_forward),
+      .d_pad        (d_pad),
       .x_sbe        (x_sbe),
       .x_ded        (x_ded),
       .w_poison     (rmw_wr_poison),
@@ -129,12 +127,11 @@ module sbr_accum
       .d_opcode   (d_opcode),
       .d_dtype    (d_dtype),
       .d_overwrite(d_overwrite),
+      .d_forward  (d_forward),
+      .d_pad      (d_pad),
       .rd_data    (rmw_rd_data),
       .rd_sbe     (rmw_rd_sbe),
       .rd_ded     (rmw_rd_ded),
-      .x_valid    (x_valid),
-      .x_forward  (x_forward),
-      .x_pad      (x_pad),
       .x_sbe      (x_sbe),
       .x_ded      (x_ded),
       .w_valid    (lanes_valid),

@@ -42,9 +42,8 @@ module sbr_accum_ctrl
     output red_op_e                          d_opcode,
     output dtype_e                           d_dtype,
     output logic                             d_overwrite,
-    output logic                             x_valid,
-    output logic                             x_forward,
-    output logic                             x_pad,
+    output logic                             d_forward,
+    output logic                             d_pad,
     input  logic    [CFG.STREAM_BITS/16-1:0] x_sbe,
     input  logic    [CFG.STREAM_BITS/16-1:0] x_ded,
     input  logic    [CFG.STREAM_BITS/16-1:0] w_poison,
@@ -343,9 +342,8 @@ module sbr_accum_ctrl
   assign d_opcode     = ctx[ctl_d.tag].opcode;
   assign d_dtype      = ctx[ctl_d.tag].dtype;
   assign d_overwrite  = ctx[ctl_d.tag].overwrite;
-  assign x_valid      = ctl_x.valid;
-  assign x_forward    = ctl_x.forward;
-  assign x_pad        = ctl_x.pad;
+  assign d_forward    = ctl_d.forward;
+  assign d_pad        = ctl_d.pad;
 
   assign rmw_wr_valid = ctl_w.valid;
 

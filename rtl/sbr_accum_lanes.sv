@@ -22,14 +22,13 @@ module sbr_accum_lanes
     input red_op_e                                 d_opcode,
     input dtype_e                                  d_dtype,
     input logic                                    d_overwrite,
+    input logic                                    d_forward,
+    input logic                                    d_pad,
     input logic    [CFG.STREAM_BITS/16*WORD_W-1:0] rd_data,
     input logic    [       CFG.STREAM_BITS/16-1:0] rd_sbe,
     input logic    [       CFG.STREAM_BITS/16-1:0] rd_ded,
 
     // Lane input stage
-    input  logic                          x_valid,
-    input  logic                          x_forward,
-    input  logic                          x_pad,
     output logic [CFG.STREAM_BITS/16-1:0] x_sbe,
     output logic [CFG.STREAM_BITS/16-1:0] x_ded,
 
@@ -47,6 +46,8 @@ module sbr_accum_lanes
   localparam int DataW = CFG.STREAM_BITS;
   localparam int WideLanes = Lanes / 2;
   localparam int HalfW = 16;
+  localparam int CopyLanes = 8;
+  localparam int Copies = (Lanes + CopyLanes - 1) / CopyLanes;
 
   // Upper lanes of a 32-bit type carry no element, but the whole row is
   // written. An overwrite stores zero there and an accumulate combines with
@@ -85,14 +86,11 @@ module sbr_accum_lanes
   // Operand widening and stored word capture
   // ==========================================================================
 
-  logic                 half_type;
-  logic    [WORD_W-1:0] idle_value;
-  logic    [WORD_W-1:0] operand_d   [Lanes];
-  logic    [WORD_W-1:0] operand_x   [Lanes];
-  logic    [WORD_W-1:0] stored_x    [Lanes];
-  red_op_e              opcode_x;
-  dtype_e               dtype_x;
-  logic                 overwrite_x;
+  logic              half_type;
+  logic [WORD_W-1:0] idle_value;
+  logic [WORD_W-1:0] operand_d  [Lanes];
+  logic [WORD_W-1:0] operand_x  [Lanes];
+  logic [WORD_W-1:0] stored_x   [Lanes];
 
   assign half_type  = (d_dtype == DT_BF16) || (d_dtype == DT_FP16);
   assign idle_value = idle_operand(d_opcode, d_dtype, d_overwrite);
@@ -122,20 +120,57 @@ module sbr_accum_lanes
     end
   end
 
-  // Lane controls and read flags; a stale flag would raise a false poison
+  // Read flags; a stale flag would raise a false poison
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opcode_x    <= RED_SUM;
-      dtype_x     <= DT_FP32;
-      overwrite_x <= 1'b0;
-      x_sbe       <= '0;
-      x_ded       <= '0;
+      x_sbe <= '0;
+      x_ded <= '0;
     end else if (d_valid) begin
-      opcode_x    <= d_opcode;
-      dtype_x     <= d_dtype;
-      overwrite_x <= d_overwrite;
-      x_sbe       <= rd_sbe;
-      x_ded       <= rd_ded;
+      x_sbe <= rd_sbe;
+      x_ded <= rd_ded;
+    end
+  end
+
+  // ==========================================================================
+  // Lane control copies
+  // ==========================================================================
+
+  // Every group of CopyLanes lanes takes its controls from its own registers.
+  // The keep attribute stops synthesis from merging the equal copies back
+  // into one register that drives every lane.
+  typedef struct packed {
+    logic    valid;
+    red_op_e opcode;
+    dtype_e  dtype;
+    logic    overwrite;
+    logic    forward;
+    logic    pad;
+  } lane_ctl_t;
+
+  lane_ctl_t lane_ctl[Copies];
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_control
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_ctl[copy] <= '{
+            valid: 1'b0,
+            opcode: RED_SUM,
+            dtype: DT_FP32,
+            overwrite: 1'b0,
+            forward: 1'b0,
+            pad: 1'b0
+        };
+      end else begin
+        lane_ctl[copy].valid <= d_valid;
+        if (d_valid) begin
+          lane_ctl[copy].opcode    <= d_opcode;
+          lane_ctl[copy].dtype     <= d_dtype;
+          lane_ctl[copy].overwrite <= d_overwrite;
+          lane_ctl[copy].forward   <= d_forward;
+          lane_ctl[copy].pad       <= d_pad;
+        end
+      end
     end
   end
 
@@ -147,21 +182,26 @@ module sbr_accum_lanes
   logic [WORD_W-1:0] lane_result[Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic [WORD_W-1:0] stored;
-    logic              poison_in;
+    localparam int Copy = lane / CopyLanes;
+
+    lane_ctl_t              ctl;
+    logic      [WORD_W-1:0] stored;
+    logic                   poison_in;
+
+    assign ctl = lane_ctl[Copy];
 
     // The op four cycles ahead on this row has not written yet; its sum and
     // poison come straight from the lane output.
-    assign stored = x_forward ? lane_result[lane] : stored_x[lane];
-    assign poison_in = x_pad || (!overwrite_x && (x_forward ? w_poison[lane] : x_ded[lane]));
+    assign stored = ctl.forward ? lane_result[lane] : stored_x[lane];
+    assign poison_in = ctl.pad || (!ctl.overwrite && (ctl.forward ? w_poison[lane] : x_ded[lane]));
 
     sbr_lane u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (x_valid),
-        .opcode    (opcode_x),
-        .dtype     (dtype_x),
-        .overwrite (overwrite_x),
+        .in_valid  (ctl.valid),
+        .opcode    (ctl.opcode),
+        .dtype     (ctl.dtype),
+        .overwrite (ctl.overwrite),
         .stored    (stored),
         .operand   (operand_x[lane]),
         .poison_in (poison_in),
@@ -185,7 +225,11 @@ module sbr_accum_lanes
   assert property (@(posedge clk) disable iff (!rst_n) lane_valid == '0 || lane_valid == '1);
 
   a_forward_from_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) x_valid && x_forward |-> w_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_ctl[0].valid && lane_ctl[0].forward |-> w_valid);
+
+  a_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ctl.and() with (item == lane_ctl[0]));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
