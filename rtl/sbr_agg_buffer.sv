@@ -48,6 +48,7 @@ module sbr_agg_buffer
   localparam int RowBits = $clog2(Rows);
   localparam int BankAddrW = $clog2(BankDepth);
   localparam int CodeRowW = Lanes * CODE_W;
+  localparam int SumW = Lanes * WORD_W;
   localparam int LaneSelW = 6;
   localparam int BitSelW = 6;
 
@@ -107,7 +108,7 @@ module sbr_agg_buffer
   end
 
   // ==========================================================================
-  // Banks
+  // Bank requests
   // ==========================================================================
 
   bank_t                rmw_rd_bank;
@@ -116,31 +117,70 @@ module sbr_agg_buffer
   logic  [   Banks-1:0] bank_rmw_rd;
   logic  [   Banks-1:0] bank_res_rd;
   logic  [   Banks-1:0] bank_wr;
+  logic  [   Banks-1:0] macro_en;
+  logic  [   Banks-1:0] macro_we;
   logic  [CodeRowW-1:0] bank_rdata  [Banks];
 
   assign rmw_rd_bank = rmw_rd_addr.row[1:0];
   assign rmw_wr_bank = rmw_wr_addr.row[1:0];
   assign res_rd_bank = res_rd_addr.row[1:0];
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic                 en;
-    logic [BankAddrW-1:0] addr;
-
+  for (genvar b = 0; b < Banks; b++) begin : g_request
     assign bank_rmw_rd[b] = rmw_rd_valid && (rmw_rd_bank == bank_t'(b));
     assign bank_res_rd[b] = res_rd_valid && (res_rd_bank == bank_t'(b));
     assign bank_wr[b]     = rmw_wr_valid && (rmw_wr_bank == bank_t'(b));
+  end
 
-    assign en             = bank_rmw_rd[b] || bank_res_rd[b] || bank_wr[b];
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  // Every macro pin is driven straight from a flop of its bank. The macro
+  // clock arrives well after the port clock, so a port that reached a pin
+  // through logic would fail setup on reads and hold on writes.
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic                 access;
+    logic [BankAddrW-1:0] next_addr;
+    logic                 en;
+    logic                 we;
+    logic [BankAddrW-1:0] addr;
+    logic [ CodeRowW-1:0] wdata;
+
+    assign access = bank_rmw_rd[b] || bank_res_rd[b] || bank_wr[b];
 
     always_comb begin
       if (bank_wr[b]) begin
-        addr = bank_addr(rmw_wr_addr);
+        next_addr = bank_addr(rmw_wr_addr);
       end else if (bank_res_rd[b]) begin
-        addr = bank_addr(res_rd_addr);
+        next_addr = bank_addr(res_rd_addr);
       end else begin
-        addr = bank_addr(rmw_rd_addr);
+        next_addr = bank_addr(rmw_rd_addr);
       end
     end
+
+    // Macro pin flops
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        en <= 1'b0;
+        we <= 1'b0;
+      end else begin
+        en <= access;
+        we <= bank_wr[b];
+      end
+    end
+
+    // Address and row are read by the macro only with en, so they need no reset
+    always_ff @(posedge clk) begin
+      if (access) begin
+        addr <= next_addr;
+      end
+      if (bank_wr[b]) begin
+        wdata <= wr_row;
+      end
+    end
+
+    assign macro_en[b] = en;
+    assign macro_we[b] = we;
 
     sbr_ram_1p #(
         .WIDTH(CodeRowW),
@@ -148,72 +188,116 @@ module sbr_agg_buffer
     ) u_ram (
         .clk  (clk),
         .en   (en),
-        .we   (bank_wr[b]),
+        .we   (we),
         .addr (addr),
-        .wdata(wr_row),
+        .wdata(wdata),
         .rdata(bank_rdata[b])
     );
+  end
+
+  // ==========================================================================
+  // Read return
+  // ==========================================================================
+
+  // Bank of each read at the macro and at its return
+  logic  rmw_macro_valid;
+  logic  res_macro_valid;
+  bank_t rmw_macro_bank;
+  bank_t res_macro_bank;
+  logic  rmw_return_valid;
+  logic  res_return_valid;
+  bank_t rmw_return_bank;
+  bank_t res_return_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_macro_valid  <= 1'b0;
+      res_macro_valid  <= 1'b0;
+      rmw_macro_bank   <= '0;
+      res_macro_bank   <= '0;
+      rmw_return_valid <= 1'b0;
+      res_return_valid <= 1'b0;
+      rmw_return_bank  <= '0;
+      res_return_bank  <= '0;
+    end else begin
+      rmw_macro_valid  <= rmw_rd_valid;
+      res_macro_valid  <= res_rd_valid;
+      rmw_return_valid <= rmw_macro_valid;
+      res_return_valid <= res_macro_valid;
+      if (rmw_rd_valid) begin
+        rmw_macro_bank <= rmw_rd_bank;
+      end
+      if (res_rd_valid) begin
+        res_macro_bank <= res_rd_bank;
+      end
+      if (rmw_macro_valid) begin
+        rmw_return_bank <= rmw_macro_bank;
+      end
+      if (res_macro_valid) begin
+        res_return_bank <= res_macro_bank;
+      end
+    end
   end
 
   // ==========================================================================
   // Read decode
   // ==========================================================================
 
-  logic  rmw_rd_valid_q;
-  logic  res_rd_valid_q;
-  bank_t rmw_rd_bank_q;
-  bank_t res_rd_bank_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_rd_valid_q <= 1'b0;
-      res_rd_valid_q <= 1'b0;
-      rmw_rd_bank_q  <= '0;
-      res_rd_bank_q  <= '0;
-    end else begin
-      rmw_rd_valid_q <= rmw_rd_valid;
-      res_rd_valid_q <= res_rd_valid;
-      if (rmw_rd_valid) begin
-        rmw_rd_bank_q <= rmw_rd_bank;
-      end
-      if (res_rd_valid) begin
-        res_rd_bank_q <= res_rd_bank;
-      end
-    end
-  end
-
   logic [CodeRowW-1:0] rmw_row;
   logic [CodeRowW-1:0] res_row;
+  logic [    SumW-1:0] rmw_word;
+  logic [    SumW-1:0] res_word;
+  logic [   Lanes-1:0] rmw_single;
+  logic [   Lanes-1:0] rmw_double;
+  logic [   Lanes-1:0] res_single;
+  logic [   Lanes-1:0] res_double;
 
-  assign rmw_row = bank_rdata[rmw_rd_bank_q];
-  assign res_row = bank_rdata[res_rd_bank_q];
+  assign rmw_row = bank_rdata[rmw_return_bank];
+  assign res_row = bank_rdata[res_return_bank];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_decode
-    logic rmw_single;
-    logic rmw_double;
-    logic res_single;
-    logic res_double;
-
     sbr_secded_dec u_rmw_dec (
         .data_in     (rmw_row[lane*CODE_W+:WORD_W]),
         .check_in    (rmw_row[lane*CODE_W+WORD_W+:CHECK_W]),
-        .data_out    (rmw_rd_data[lane*WORD_W+:WORD_W]),
-        .single_error(rmw_single),
-        .double_error(rmw_double)
+        .data_out    (rmw_word[lane*WORD_W+:WORD_W]),
+        .single_error(rmw_single[lane]),
+        .double_error(rmw_double[lane])
     );
 
     sbr_secded_dec u_res_dec (
         .data_in     (res_row[lane*CODE_W+:WORD_W]),
         .check_in    (res_row[lane*CODE_W+WORD_W+:CHECK_W]),
-        .data_out    (res_rd_data[lane*WORD_W+:WORD_W]),
-        .single_error(res_single),
-        .double_error(res_double)
+        .data_out    (res_word[lane*WORD_W+:WORD_W]),
+        .single_error(res_single[lane]),
+        .double_error(res_double[lane])
     );
+  end
 
-    assign rmw_rd_sbe[lane] = rmw_rd_valid_q && rmw_single;
-    assign rmw_rd_ded[lane] = rmw_rd_valid_q && rmw_double;
-    assign res_rd_sbe[lane] = res_rd_valid_q && res_single;
-    assign res_rd_ded[lane] = res_rd_valid_q && res_double;
+  // ==========================================================================
+  // Output flops
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_rd_sbe <= '0;
+      rmw_rd_ded <= '0;
+      res_rd_sbe <= '0;
+      res_rd_ded <= '0;
+    end else begin
+      rmw_rd_sbe <= rmw_return_valid ? rmw_single : '0;
+      rmw_rd_ded <= rmw_return_valid ? rmw_double : '0;
+      res_rd_sbe <= res_return_valid ? res_single : '0;
+      res_rd_ded <= res_return_valid ? res_double : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rmw_return_valid) begin
+      rmw_rd_data <= rmw_word;
+    end
+    if (res_return_valid) begin
+      res_rd_data <= res_word;
+    end
   end
 
   // ==========================================================================
@@ -222,13 +306,30 @@ module sbr_agg_buffer
 
 `ifndef SYNTHESIS
   logic [Banks-1:0] bank_reads;
+  logic [Banks-1:0] macro_rmw_rd;
+  logic [Banks-1:0] macro_res_rd;
+  logic [Banks-1:0] macro_reads;
 
   assign bank_reads = bank_rmw_rd | bank_res_rd;
+
+  // Read requests as they reach the macros, beside the real en and we
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      macro_rmw_rd <= '0;
+      macro_res_rd <= '0;
+    end else begin
+      macro_rmw_rd <= bank_rmw_rd;
+      macro_res_rd <= bank_res_rd;
+    end
+  end
+
+  assign macro_reads = macro_rmw_rd | macro_res_rd;
 
   /* verilator lint_off SYNCASYNCNET */
   a_phase_steps :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> phase == $past(phase) + 2'd1);
 
+  // Port requests
   a_no_read_write_clash :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_reads & bank_wr) == '0);
 
@@ -238,13 +339,14 @@ module sbr_agg_buffer
   a_rmw_read_phase :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_rd_valid |-> rmw_rd_bank == phase);
 
-  a_res_read_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      res_rd_valid |-> res_rd_bank == phase + 2'd1);
-
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rmw_wr_valid |-> rmw_wr_bank == phase + 2'd2);
+      rmw_wr_valid |-> rmw_wr_bank == phase + RMW_WRITE_BANK);
+
+  a_res_read_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_rd_valid |-> res_rd_bank == phase + RESULT_READ_BANK_A ||
+      res_rd_bank == phase + RESULT_READ_BANK_B);
 
   a_rmw_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,6 +360,35 @@ module sbr_agg_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       rmw_wr_valid |-> 32'(rmw_wr_addr.slot) < CFG.SLOTS && 32'(rmw_wr_addr.row) < Rows);
 
+  // Macro pins, where the phase has moved on by one
+  a_macro_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) macro_en == (macro_reads | macro_we));
+
+  a_macro_no_read_write_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) (macro_reads & macro_we) == '0);
+
+  a_macro_no_read_read_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) (macro_rmw_rd & macro_res_rd) == '0);
+
+  a_macro_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(macro_we));
+
+  for (genvar b = 0; b < Banks; b++) begin : g_macro_check
+    a_macro_write_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        macro_we[b] |-> bank_t'(b) == phase + RMW_WRITE_BANK - 2'd1);
+
+    a_macro_rmw_read_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        macro_rmw_rd[b] |-> bank_t'(b) == phase - 2'd1);
+
+    a_macro_res_read_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        macro_res_rd[b] |-> bank_t'(b) == phase + RESULT_READ_BANK_A - 2'd1 ||
+        bank_t'(b) == phase + RESULT_READ_BANK_B - 2'd1);
+  end
+
+  // Error injection
   a_inject_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) err_inject_used |-> rmw_wr_valid);
   /* verilator lint_on SYNCASYNCNET */
