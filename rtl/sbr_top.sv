@@ -799,6 +799,46 @@ module sbr_top
   a_free_slots_range :
   assert property (@(posedge clk) disable iff (!rst_sync_n) init_done |->
       32'(free_slots) <= CFG.SLOTS);
+
+  // Result reads against RMW ops in flight
+
+  // An RMW op holds its row from its read request until its write reaches the
+  // macro, RMW_LOOP + 1 cycles later. Copy reads are left out, because an
+  // upward re-send may overlap the parent's result and is then discarded.
+  logic                   reading_new_result;
+  logic      [RMW_LOOP:1] rmw_flight_valid;
+  buf_addr_t              rmw_flight_addr    [1:RMW_LOOP];
+  logic                   result_read_clash;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      reading_new_result <= 1'b0;
+      rmw_flight_valid   <= '0;
+    end else begin
+      if (read_start) begin
+        reading_new_result <= grant_result;
+      end
+      rmw_flight_valid <= {rmw_flight_valid[RMW_LOOP-1:1], rmw_rd_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rmw_flight_addr[1] <= rmw_rd_addr;
+    for (int age = 2; age <= RMW_LOOP; age++) begin
+      rmw_flight_addr[age] <= rmw_flight_addr[age-1];
+    end
+  end
+
+  always_comb begin
+    result_read_clash = rmw_rd_valid && (rmw_rd_addr == res_rd_addr);
+    for (int age = 1; age <= RMW_LOOP; age++) begin
+      result_read_clash |= rmw_flight_valid[age] && (rmw_flight_addr[age] == res_rd_addr);
+    end
+  end
+
+  a_result_read_after_rmw_write :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      res_rd_valid && reading_new_result |-> !result_read_clash);
 `endif
 
 endmodule
