@@ -51,17 +51,16 @@ module sbr_accum
     output cnt_evt_t  evt
 );
 
-  logic                             take_issue;
-  logic                             i_valid;
-  logic                             d_valid;
-  red_op_e                          d_opcode;
-  dtype_e                           d_dtype;
-  logic                             d_overwrite;
-  logic                             d_forward;
-  logic                             d_pad;
-  logic    [CFG.STREAM_BITS/16-1:0] x_sbe;
-  logic    [CFG.STREAM_BITS/16-1:0] x_ded;
-  logic                             lanes_valid;
+  logic    take_issue;
+  logic    i_valid;
+  logic    m_valid;
+  logic    d_valid;
+  red_op_e d_opcode;
+  dtype_e  d_dtype;
+  logic    d_overwrite;
+  logic    d_forward;
+  logic    d_pad;
+  logic    lanes_valid;
 
   // ==========================================================================
   // Control
@@ -93,14 +92,15 @@ module sbr_accum
       .rmw_wr_addr  (rmw_wr_addr),
       .take_issue   (take_issue),
       .i_valid      (i_valid),
+      .m_valid      (m_valid),
       .d_valid      (d_valid),
       .d_opcode     (d_opcode),
       .d_dtype      (d_dtype),
       .d_overwrite  (d_overwrite),
       .d_forward    (d_forward),
       .d_pad        (d_pad),
-      .x_sbe        (x_sbe),
-      .x_ded        (x_ded),
+      .x_sbe        (rmw_rd_sbe),
+      .x_ded        (rmw_rd_ded),
       .w_poison     (rmw_wr_poison),
       .pend_valid   (pend_valid),
       .pend         (pend),
@@ -123,6 +123,7 @@ module sbr_accum
       .take_issue (take_issue),
       .row_data   (row_data),
       .i_valid    (i_valid),
+      .m_valid    (m_valid),
       .d_valid    (d_valid),
       .d_opcode   (d_opcode),
       .d_dtype    (d_dtype),
@@ -130,10 +131,7 @@ module sbr_accum
       .d_forward  (d_forward),
       .d_pad      (d_pad),
       .rd_data    (rmw_rd_data),
-      .rd_sbe     (rmw_rd_sbe),
       .rd_ded     (rmw_rd_ded),
-      .x_sbe      (x_sbe),
-      .x_ded      (x_ded),
       .w_valid    (lanes_valid),
       .w_data     (rmw_wr_data),
       .w_poison   (rmw_wr_poison)

@@ -38,6 +38,7 @@ module sbr_accum_ctrl
     // Lane control and status
     output logic                             take_issue,
     output logic                             i_valid,
+    output logic                             m_valid,
     output logic                             d_valid,
     output red_op_e                          d_opcode,
     output dtype_e                           d_dtype,
@@ -71,11 +72,26 @@ module sbr_accum_ctrl
   localparam int LaneCountW = $clog2(Lanes + 1);
   localparam int QueueDepth = 8;
   localparam int QueueCountW = $clog2(QueueDepth + 1);
+  localparam int ReadStages = 3;
   localparam int LaneStages = 3;
+  localparam int ReadToWrite = ReadStages + LaneStages + 1;
 
-  // A row taken now pushes its poison op and ECC record three cycles later,
-  // behind up to three rows already on their way.
-  localparam int RowsToQueues = 4;
+  // A row taken now pushes its poison op and ECC record at its X stage,
+  // behind every row already between the take and X.
+  localparam int TakeToX = 1 + ReadStages;
+  localparam int RowsToQueues = TakeToX + 1;
+
+  // A row that passed the generation check at its take writes the macro this
+  // many cycles later, which must fall inside the slot quarantine.
+  localparam int TakeToMacroWrite = 1 + ReadToWrite + 1;
+
+  if (ReadStages != BUF_READ_LATENCY || ReadToWrite != RMW_LOOP) begin : g_loop_check
+    $error("row control stages do not match the buffer read latency and RMW loop");
+  end
+
+  if (TakeToMacroWrite > QUARANTINE_CYCLES) begin : g_quarantine_check
+    $error("slot quarantine is shorter than the row pipeline");
+  end
 
   typedef struct packed {
     logic              valid;
@@ -267,8 +283,10 @@ module sbr_accum_ctrl
   // Row control pipeline
   // ==========================================================================
 
-  // Stages: I read request, D read data, X lane input, P lane stages, W write
+  // Stages: I read request, M read at the macro, D decode in the buffer,
+  // X lane input from the buffer's output flops, P lane stages, W write
   row_ctl_t ctl_i;
+  row_ctl_t ctl_m;
   row_ctl_t ctl_d;
   row_ctl_t ctl_x;
   row_ctl_t ctl_p      [LaneStages];
@@ -279,10 +297,11 @@ module sbr_accum_ctrl
   logic     forward_i;
   row_ctl_t ctl_i_next;
 
-  // Two ops on one row are a multiple of four cycles apart, and the op
-  // issued four cycles earlier is the only write the read cannot see yet.
-  assign forward_i = ctl_i.valid && ctl_p[1].valid && (ctl_p[1].slot == ctl_i.slot) &&
-      (ctl_p[1].row == ctl_i.row);
+  // Two ops on one row are a multiple of four cycles apart. The op issued
+  // four cycles earlier writes the macro three cycles after this read does,
+  // so it is the only write the read cannot see. It is in P0 now.
+  assign forward_i = ctl_i.valid && ctl_p[0].valid && (ctl_p[0].slot == ctl_i.slot) &&
+      (ctl_p[0].row == ctl_i.row);
 
   always_comb begin
     ctl_i_next         = ctl_i;
@@ -292,6 +311,7 @@ module sbr_accum_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_i <= '0;
+      ctl_m <= '0;
       ctl_d <= '0;
       ctl_x <= '0;
       for (int s = 0; s < LaneStages; s++) begin
@@ -313,7 +333,8 @@ module sbr_accum_ctrl
         ctl_i.frame_err <= row_frame_err;
         ctl_i.forward   <= 1'b0;
       end
-      ctl_d    <= ctl_i_next;
+      ctl_m    <= ctl_i_next;
+      ctl_d    <= ctl_m;
       ctl_x    <= ctl_d;
       ctl_p[0] <= ctl_x;
       for (int s = 1; s < LaneStages; s++) begin
@@ -338,6 +359,7 @@ module sbr_accum_ctrl
   // ==========================================================================
 
   assign i_valid      = ctl_i.valid;
+  assign m_valid      = ctl_m.valid;
   assign d_valid      = ctl_d.valid;
   assign d_opcode     = ctx[ctl_d.tag].opcode;
   assign d_dtype      = ctx[ctl_d.tag].dtype;
@@ -352,7 +374,9 @@ module sbr_accum_ctrl
   // ==========================================================================
 
   // Only the stored word of an accumulate op is used. Overwrite ops, padded
-  // rows and forwarded rows ignore what the read returned.
+  // rows and forwarded rows ignore what the read returned, flags included.
+  // A forwarded row can read a word that is stale or never written, and its
+  // poison arrives with the forwarded sum instead.
   logic                  read_used;
   logic [     Lanes-1:0] sbe_used;
   logic [     Lanes-1:0] ded_used;
@@ -568,6 +592,7 @@ module sbr_accum_ctrl
     tag_busy = '0;
     for (int t = 0; t < Contexts; t++) begin
       tag_busy[t] = (ctl_i.valid && (ctl_i.tag == TagW'(t))) ||
+          (ctl_m.valid && (ctl_m.tag == TagW'(t))) ||
           (ctl_d.valid && (ctl_d.tag == TagW'(t))) ||
           (ctl_x.valid && (ctl_x.tag == TagW'(t))) ||
           (ctl_w.valid && (ctl_w.tag == TagW'(t)));
@@ -583,12 +608,18 @@ module sbr_accum_ctrl
       rmw_rd_valid |-> rmw_rd_addr.row[1:0] == phase);
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid == $past(rmw_rd_valid, 6));
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid == $past(
+      rmw_rd_valid, RMW_LOOP
+  ));
 
   a_write_address :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid |-> rmw_wr_addr == $past(
-      rmw_rd_addr, 6
+      rmw_rd_addr, RMW_LOOP
   ));
+
+  a_write_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_wr_valid |-> rmw_wr_addr.row[1:0] == phase + RMW_WRITE_BANK);
 
   a_no_bank_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -620,9 +651,10 @@ module sbr_accum_ctrl
   a_single_forward_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_i.valid |->
+      !(ctl_m.valid && ctl_m.slot == ctl_i.slot && ctl_m.row == ctl_i.row) &&
       !(ctl_d.valid && ctl_d.slot == ctl_i.slot && ctl_d.row == ctl_i.row) &&
       !(ctl_x.valid && ctl_x.slot == ctl_i.slot && ctl_x.row == ctl_i.row) &&
-      !(ctl_p[0].valid && ctl_p[0].slot == ctl_i.slot && ctl_p[0].row == ctl_i.row) &&
+      !(ctl_p[1].valid && ctl_p[1].slot == ctl_i.slot && ctl_p[1].row == ctl_i.row) &&
       !(ctl_p[2].valid && ctl_p[2].slot == ctl_i.slot && ctl_p[2].row == ctl_i.row) &&
       !(ctl_w.valid && ctl_w.slot == ctl_i.slot && ctl_w.row == ctl_i.row));
 

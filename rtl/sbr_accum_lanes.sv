@@ -14,23 +14,21 @@ module sbr_accum_lanes
     input logic                       take_issue,
     input logic [CFG.STREAM_BITS-1:0] row_data,
 
-    // Issue stage
+    // Issue and macro stages
     input logic i_valid,
+    input logic m_valid,
 
-    // Read return stage
-    input logic                                    d_valid,
-    input red_op_e                                 d_opcode,
-    input dtype_e                                  d_dtype,
-    input logic                                    d_overwrite,
-    input logic                                    d_forward,
-    input logic                                    d_pad,
-    input logic    [CFG.STREAM_BITS/16*WORD_W-1:0] rd_data,
-    input logic    [       CFG.STREAM_BITS/16-1:0] rd_sbe,
-    input logic    [       CFG.STREAM_BITS/16-1:0] rd_ded,
+    // Decode stage
+    input logic    d_valid,
+    input red_op_e d_opcode,
+    input dtype_e  d_dtype,
+    input logic    d_overwrite,
+    input logic    d_forward,
+    input logic    d_pad,
 
-    // Lane input stage
-    output logic [CFG.STREAM_BITS/16-1:0] x_sbe,
-    output logic [CFG.STREAM_BITS/16-1:0] x_ded,
+    // Lane input stage, from the buffer's output flops
+    input logic [CFG.STREAM_BITS/16*WORD_W-1:0] rd_data,
+    input logic [       CFG.STREAM_BITS/16-1:0] rd_ded,
 
     // Lane output, written to the buffer
     output logic                                 w_valid,
@@ -67,10 +65,11 @@ module sbr_accum_lanes
   endfunction
 
   // ==========================================================================
-  // Row data through issue and read return
+  // Row data through issue, macro and decode
   // ==========================================================================
 
   logic [DataW-1:0] data_i;
+  logic [DataW-1:0] data_m;
   logic [DataW-1:0] data_d;
 
   always_ff @(posedge clk) begin
@@ -78,19 +77,21 @@ module sbr_accum_lanes
       data_i <= row_data;
     end
     if (i_valid) begin
-      data_d <= data_i;
+      data_m <= data_i;
+    end
+    if (m_valid) begin
+      data_d <= data_m;
     end
   end
 
   // ==========================================================================
-  // Operand widening and stored word capture
+  // Operand widening
   // ==========================================================================
 
   logic              half_type;
   logic [WORD_W-1:0] idle_value;
   logic [WORD_W-1:0] operand_d  [Lanes];
   logic [WORD_W-1:0] operand_x  [Lanes];
-  logic [WORD_W-1:0] stored_x   [Lanes];
 
   assign half_type  = (d_dtype == DT_BF16) || (d_dtype == DT_FP16);
   assign idle_value = idle_operand(d_opcode, d_dtype, d_overwrite);
@@ -115,19 +116,7 @@ module sbr_accum_lanes
     if (d_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         operand_x[lane] <= operand_d[lane];
-        stored_x[lane]  <= rd_data[lane*WORD_W+:WORD_W];
       end
-    end
-  end
-
-  // Read flags; a stale flag would raise a false poison
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      x_sbe <= '0;
-      x_ded <= '0;
-    end else if (d_valid) begin
-      x_sbe <= rd_sbe;
-      x_ded <= rd_ded;
     end
   end
 
@@ -192,8 +181,8 @@ module sbr_accum_lanes
 
     // The op four cycles ahead on this row has not written yet; its sum and
     // poison come straight from the lane output.
-    assign stored = ctl.forward ? lane_result[lane] : stored_x[lane];
-    assign poison_in = ctl.pad || (!ctl.overwrite && (ctl.forward ? w_poison[lane] : x_ded[lane]));
+    assign stored = ctl.forward ? lane_result[lane] : rd_data[lane*WORD_W+:WORD_W];
+    assign poison_in = ctl.pad || (!ctl.overwrite && (ctl.forward ? w_poison[lane] : rd_ded[lane]));
 
     sbr_lane u_lane (
         .clk       (clk),
