@@ -77,7 +77,6 @@ module sbr_result_builder
   localparam int Rows = rows(CFG);
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
-  localparam int SumW = Lanes * WORD_W;
   localparam int SlotBits = $clog2(CFG.SLOTS);
   localparam int RowBits = $clog2(Rows);
   localparam int BeatShift = $clog2(KeepW);
@@ -88,8 +87,11 @@ module sbr_result_builder
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
   localparam int OpenW = 2;
 
-  // A read starts in a phase 2 cycle and reads row 0 at phase 3
-  localparam logic [1:0] StartPhase = 2'd2;
+  // A read starts one cycle before its row 0 is read. Row 0 sits on bank 0,
+  // so builder bank A reads it at phase 2 and bank B at phase 1. The phase
+  // counter leaves reset at zero, which is the B start phase.
+  localparam logic [1:0] StartPhaseA = 2'd3 - RESULT_READ_BANK_A;
+  localparam logic [1:0] StartPhaseB = 2'd3 - RESULT_READ_BANK_B;
 
   typedef struct packed {
     logic [BufW-1:0]      buf_index;
@@ -227,11 +229,11 @@ module sbr_result_builder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_cycle  <= 1'b0;
+      start_cycle  <= (StartPhaseA == 2'd0) || (StartPhaseB == 2'd0);
       copy_seen    <= 1'b0;
       copy_seen_ok <= 1'b0;
     end else begin
-      start_cycle  <= (phase == StartPhase - 1'b1);
+      start_cycle  <= (phase == StartPhaseA - 1'b1) || (phase == StartPhaseB - 1'b1);
       copy_seen    <= copy_valid && !copy_ready;
       copy_seen_ok <= copy_gen_ok;
     end
@@ -371,19 +373,22 @@ module sbr_result_builder
   // Row return
   // ==========================================================================
 
-  logic                 ret_valid;
-  row_tag_t             ret_tag;
-  logic                 chk_valid;
-  row_tag_t             chk_tag;
-  logic                 chk_gen_match;
-  logic                 chk_identity_ok;
-  logic                 chk_blocked;
-  logic     [ SumW-1:0] chk_data;
-  logic     [Lanes-1:0] chk_sbe;
-  logic     [Lanes-1:0] chk_ded;
+  // Each row's tag steps through the macro and decode cycles of the buffer
+  // and meets the row at the buffer's output flops in the check stage.
+  logic     macro_valid;
+  row_tag_t macro_tag;
+  logic     ret_valid;
+  row_tag_t ret_tag;
+  logic     chk_valid;
+  row_tag_t chk_tag;
+  logic     chk_gen_match;
+  logic     chk_identity_ok;
+  logic     chk_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      macro_valid     <= 1'b0;
+      macro_tag       <= '0;
       ret_valid       <= 1'b0;
       ret_tag         <= '0;
       chk_valid       <= 1'b0;
@@ -392,10 +397,14 @@ module sbr_result_builder
       chk_identity_ok <= 1'b0;
       chk_blocked     <= 1'b0;
     end else begin
-      ret_valid <= rd_active;
-      chk_valid <= ret_valid;
+      macro_valid <= rd_active;
+      ret_valid   <= macro_valid;
+      chk_valid   <= ret_valid;
       if (rd_active) begin
-        ret_tag <= issue_tag;
+        macro_tag <= issue_tag;
+      end
+      if (macro_valid) begin
+        ret_tag <= macro_tag;
       end
 
       // The slot's generation, its held result and the parent's result flag
@@ -408,14 +417,6 @@ module sbr_result_builder
             (ret_tag.new_result || result_held[ret_tag.slot[SlotBits-1:0]]);
         chk_blocked <= ret_tag.resend && parent_taken[ret_tag.slot[SlotBits-1:0]];
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ret_valid) begin
-      chk_data <= rd_data;
-      chk_sbe  <= rd_sbe;
-      chk_ded  <= rd_ded;
     end
   end
 
@@ -440,7 +441,7 @@ module sbr_result_builder
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     sbr_narrow u_narrow (
         .dtype    (chk_tag.dtype),
-        .value_in (chk_data[lane*WORD_W+:WORD_W]),
+        .value_in (rd_data[lane*WORD_W+:WORD_W]),
         .value_out(narrowed[lane])
     );
 
@@ -478,10 +479,10 @@ module sbr_result_builder
   pkt_meta_t                  buf_meta          [Buffers];
 
   // Every word read is counted and spoils the packet, as in the accumulator
-  assign ded_hit = |chk_ded;
+  assign ded_hit = |rd_ded;
   assign run_ded = ded_hit || (!chk_tag.first && acc_ded);
-  assign run_corrected = count_words(chk_sbe) + (chk_tag.first ? '0 : acc_corrected);
-  assign run_uncorrectable = count_words(chk_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
+  assign run_corrected = count_words(rd_sbe) + (chk_tag.first ? '0 : acc_corrected);
+  assign run_uncorrectable = count_words(rd_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -684,7 +685,8 @@ module sbr_result_builder
 
   a_read_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> phase == 2'(rd_addr.row - 1'b1));
+      rd_valid |-> (2'(rd_addr.row) == phase + RESULT_READ_BANK_A) ||
+      (2'(rd_addr.row) == phase + RESULT_READ_BANK_B));
 
   a_read_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) row_follows |-> rd_addr == row_next);
@@ -727,7 +729,8 @@ module sbr_result_builder
       copy_gen_ok);
 
   a_start_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_cycle == (phase == StartPhase));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_cycle == ((phase == StartPhaseA) || (phase == StartPhaseB)));
 
   a_new_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
