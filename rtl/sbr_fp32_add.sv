@@ -138,11 +138,25 @@ module sbr_fp32_add (
   // Stage 2: significand add or subtract
   // ==========================================================================
 
-  logic [SumW-1:0] sum;
-  logic [ExtW-1:0] limit_mask;
+  // The upper half of the sum is formed for both carries out of the lower half
+  // and picked by that carry, because one 28-bit chain, as synthesis maps it in
+  // the full set of lanes, is too slow for the stage.
+  localparam int LowW = SumW / 2;
+  localparam int HighW = SumW - LowW;
 
-  assign sum = {1'b0, s1_minuend} + ({1'b0, s1_subtrahend} ^ {SumW{s1_subtract}})
-      + SumW'(s1_subtract);
+  logic [ SumW-1:0] addend;
+  logic [   LowW:0] low_sum;
+  logic [HighW-1:0] high_sum;
+  logic [HighW-1:0] high_sum_carry;
+  logic [ SumW-1:0] sum;
+  logic [ ExtW-1:0] limit_mask;
+
+  assign addend = {1'b0, s1_subtrahend} ^ {SumW{s1_subtract}};
+  assign low_sum = {1'b0, s1_minuend[LowW-1:0]} + {1'b0, addend[LowW-1:0]} + LowW'(s1_subtract);
+
+  assign high_sum = {1'b0, s1_minuend[ExtW-1:LowW]} + addend[SumW-1:LowW];
+  assign high_sum_carry = {1'b0, s1_minuend[ExtW-1:LowW]} + addend[SumW-1:LowW] + 1'b1;
+  assign sum = {low_sum[LowW] ? high_sum_carry : high_sum, low_sum[LowW-1:0]};
 
   // Marks the bit that lands on the hidden position at exponent 1, so the
   // leading-zero count never drives the exponent below the subnormal range.
