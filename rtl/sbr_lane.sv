@@ -20,6 +20,9 @@ module sbr_lane
 );
 
   localparam int Stages = 4;
+  localparam int HalfW = WORD_W / 2;
+  localparam int ByteW = 8;
+  localparam int Copies = WORD_W / ByteW;
   localparam logic [WORD_W-1:0] QuietNan = 32'h7FC0_0000;
   localparam logic [WORD_W-1:0] SignBit = 32'h8000_0000;
 
@@ -50,9 +53,14 @@ module sbr_lane
   // ==========================================================================
 
   // Order keys: signed integers and non-NaN floats both become unsigned
-  // compares, and -0 sorts below +0.
+  // compares, and -0 sorts below +0. The compare is split in halves, because
+  // one 32-bit chain, as synthesis maps it in the full set of lanes, is too
+  // slow for the forwarding loop.
   logic [WORD_W-1:0] key_stored;
   logic [WORD_W-1:0] key_operand;
+  logic              upper_below;
+  logic              upper_equal;
+  logic              lower_below;
   logic              operand_below;
   logic              either_nan;
   logic [WORD_W-1:0] int_sum;
@@ -71,7 +79,10 @@ module sbr_lane
 
   assign key_stored    = order_key(stored, is_int);
   assign key_operand   = order_key(operand, is_int);
-  assign operand_below = key_operand < key_stored;
+  assign upper_below   = key_operand[WORD_W-1:HalfW] < key_stored[WORD_W-1:HalfW];
+  assign upper_equal   = key_operand[WORD_W-1:HalfW] == key_stored[WORD_W-1:HalfW];
+  assign lower_below   = key_operand[HalfW-1:0] < key_stored[HalfW-1:0];
+  assign operand_below = upper_below || (upper_equal && lower_below);
   assign either_nan    = !is_int && (is_nan(stored[30:0]) || is_nan(operand[30:0]));
   assign int_sum       = stored + operand;
 
@@ -96,7 +107,8 @@ module sbr_lane
   logic [Stages-1:0] valid_pipe;
   logic [Stages-1:0] poison_pipe;
   logic [Stages-1:0] adder_pipe;
-  logic [      31:0] side_pipe   [Stages];
+  logic [Copies-1:0] adder_select;
+  logic [      31:0] side_pipe    [Stages];
 
   // The valid and type-select flops are equal in every lane and are kept, because
   // Yosys would otherwise merge them into one flop that drives all lanes.
@@ -141,10 +153,23 @@ module sbr_lane
   end
 
   // The type select follows the stage 4 registers, so a forwarded result
-  // reaches the next stage 1 through one extra 2:1 mux.
+  // reaches the next stage 1 through one extra 2:1 mux. Its select is held in
+  // one copy per byte, because a single flop driving all 32 bits is too slow
+  // for the forwarding loop.
   assign out_valid  = valid_pipe[Stages-1];
   assign poison_out = poison_pipe[Stages-1];
-  assign result     = adder_pipe[Stages-1] ? adder_result : side_pipe[Stages-1];
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (valid_pipe[Stages-2]) begin
+        adder_select[copy] <= adder_pipe[Stages-2];
+      end
+    end
+
+    assign result[copy*ByteW+:ByteW] = adder_select[copy] ? adder_result[copy*ByteW+:ByteW]
+        : side_pipe[Stages-1][copy*ByteW+:ByteW];
+  end
 
   // ==========================================================================
   // Assertions
@@ -162,6 +187,10 @@ module sbr_lane
   a_adder_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       adder_valid |-> out_valid && adder_pipe[Stages-1]);
+
+  a_select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> adder_select == {Copies{adder_pipe[Stages-1]}});
 
   a_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(result));
