@@ -81,6 +81,9 @@ class Timing:
     release_window: int = 24
     # command push to the state change it makes
     command_window: int = 64
+    # header accepted this close after the end of a packet whose accumulation read an
+    # uncorrectable word, which can be decided before that packet's poison op
+    poison_window: int = 256
     # release to the slot being back in the free list
     quarantine_window: int = 64
     # the model sees an event a few cycles before the op that sets a deadline

@@ -58,6 +58,8 @@ class MapCopy:
     mark: int = 0
     # cycle of the release
     since: int = 0
+    # chunk aborted by a poisoned accumulation, whose poison op can follow later headers
+    poisoned: object = None
 
 
 @dataclass(eq=False)
@@ -705,6 +707,16 @@ class Engine:
         reason = 0
         late_mark = 0
         distance = (lap - own.lap) & LAP_MASK
+        behind = own.poisoned
+        if (own.state == RELEASED and behind is not None and distance == 0
+                and behind.seq == h.seq and self.now - own.since < self.timing.poison_window):
+            if dry:
+                raise Ambiguous(f"g{group.number} s{h.seq}: header behind a poison op in the "
+                                "flip window")
+            outcome = self._behind_poison(behind, packet)
+            if ack_slot is not None:
+                self._ack(ack_slot, h.child)
+            return outcome
         if own.state == RELEASED and self.now - own.since < self.timing.release_window:
             # the release op may still be behind this header
             raise Ambiguous(f"g{group.number} s{h.seq}: header right after its chunk was "
@@ -867,13 +879,55 @@ class Engine:
             slot.order.append(h.child)
             if self._ecc_read(slot, builder=False):
                 self._write_rows(slot)
+                # the poison op follows the read of the packet's rows
+                self.release_at = self.packet_end
                 self._abort_chunk(slot, regs.NT_POISON, regs.EV_POISON_ABORT)
+                released = self.groups[slot.group].map[slot.pos][slot.copy]
+                if released.state == RELEASED:
+                    released.poisoned = slot
                 return outcome
             slot.words = [arith.combine(slot.opcode, slot.dtype, w, e)
                           for w, e in zip(slot.words, incoming)]
             self._write_rows(slot)
             return self._after_write(slot, packet)
         return outcome
+
+    def _behind_poison(self, slot, packet):
+        """Header of a chunk whose poison op may still be behind it.
+
+        Decided first, the header meets the chunk in ACCUM, and an accepted contribution
+        reads the poisoned words again unless its operand is forwarded or its rows are
+        discarded at issue. Decided after the poison op, it finds the copy released with
+        the POISON mark. Either way the chunk sends no result and one notification.
+        """
+        h = packet.header
+        if self._framing_bad(packet):
+            raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error behind a poison op")
+        if (packet.length, h.opcode, h.dtype) != (slot.length, slot.opcode, slot.dtype):
+            before = regs.MISMATCH
+        elif h.result:
+            before = regs.RESULT_UNEXPECTED
+        elif slot.bitmap >> h.child & 1:
+            before = regs.DUPLICATE
+        else:
+            before = 0
+            slot.bitmap |= 1 << h.child
+            slot.order.append(h.child)
+            for two in slot.corrupt.values():
+                if two:
+                    self._count("ecc_uncorrectable", certain=False)
+                    self._count(("group", slot.group, "errors"), certain=False)
+                    self._record((regs.EV_ECC_UNCORRECTABLE, slot.group, slot.seq),
+                                 certain=False)
+        after = regs.RESULT_UNEXPECTED if h.result else regs.STALE_CHUNK
+        self._count_header(h, {before, after})
+        if not h.result:
+            header = Header(version=HDR_VERSION, opcode=h.opcode, dtype=h.dtype, notify=1,
+                            group=h.group, epoch=h.epoch, seq=h.seq, child=h.child,
+                            status=regs.NT_POISON)
+            self._expect(Egress(header, 0, packet.src_port, 0, b"", kind="late"),
+                         optional=True)
+        return Outcome(before, frozenset({before, after}), slot=slot)
 
     def _after_write(self, slot, packet, complete=False):
         if self._framing_bad(packet):

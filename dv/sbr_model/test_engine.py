@@ -539,6 +539,37 @@ def test_ecc_injection_single_and_double():
     assert bench.engine.inject is None
 
 
+def test_headers_behind_a_poisoned_accumulation_allow_either_order():
+    bench = Bench()
+    bench.create(19, children=4)
+    p = bf16_payload([1.0] * 64)
+    bench.engine.arm_inject(1 | 2 | (5 << 2) | (9 << 8) | (3 << 14))
+    bench.send(19, 0, 0, p)
+    bench.send(19, 0, 1, p)
+    # decided before or after the poison op of child 1
+    second = bench.send(19, 0, 2, p, gap=4)
+    third = bench.send(19, 0, 2, p, gap=4, port=0x44)
+    last = bench.send(19, 0, 3, p, gap=4, port=0x45)
+    assert second.alternatives == {0, regs.STALE_CHUNK}
+    assert third.alternatives == {regs.DUPLICATE, regs.STALE_CHUNK}
+    assert last.alternatives == {0, regs.STALE_CHUNK}
+    (notice,) = bench.drain()
+    assert notice.header.status == regs.NT_POISON and notice.mcast
+    late = [e.packet for e in bench.engine.expected if e.packet.kind == "late"]
+    assert sorted(p.dest for p in late) == [2, 0x44, 0x45]
+    assert all(e.optional for e in bench.engine.expected)
+    engine = bench.engine
+    assert engine.counters.bounds("ecc_uncorrectable") == (1, 3)
+    assert engine.counters.bounds(("group", 19, "packets")) == (2, 4)
+    assert engine.counters.bounds(("drop", regs.STALE_CHUNK)) == (0, 3)
+    assert engine.counters.bounds(("drop", regs.DUPLICATE)) == (0, 1)
+    # long after, the released copy answers with its mark
+    late = bench.send(19, 0, 1, p, gap=400, port=0x46)
+    assert late.reason == regs.STALE_CHUNK and not late.alternatives
+    (notice,) = bench.drain()
+    assert (notice.dest, notice.header.status) == (0x46, regs.NT_POISON)
+
+
 def test_resend_interval_edges():
     bench = Bench()
     bench.create(19, children=1, is_root=0, parent_port=4, window_log2=0, resend_interval=8)
