@@ -54,6 +54,7 @@ CORNER_CASES = {
     "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
     "test_commands": ["QuotaCut"],
     "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors"],
+    "test_schedule": None,
 }
 
 # The performance targets are measured at the default build only
