@@ -66,6 +66,12 @@ PERFORMANCE = {
     "test_datapath": ["SameSlotFull"],
 }
 
+# The latency figures are also reported at the 512-bit width, where the target does not apply
+NARROW_LATENCY = {
+    "test_traffic": ["IsolatedLatency"],
+    "test_review_latency": ["LastChildLatency"],
+}
+
 
 def merge(*plans):
     """Union of test plans; None stands for every test of the module."""
@@ -84,6 +90,7 @@ PLANS = {name: EVERY_BUILD for name in BUILDS}
 PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
+PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 
 MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
 
