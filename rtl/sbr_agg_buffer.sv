@@ -141,6 +141,8 @@ module sbr_agg_buffer
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic                 access;
     logic [BankAddrW-1:0] next_addr;
+    logic                 en_n;
+    logic                 we_n;
     logic                 en;
     logic                 we;
     logic [BankAddrW-1:0] addr;
@@ -158,16 +160,20 @@ module sbr_agg_buffer
       end
     end
 
-    // Macro pin flops
+    // The ASAP7 reset flop has only an inverted output, so the enables are
+    // stored active low and that output drives the pins with no inverter.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        en <= 1'b0;
-        we <= 1'b0;
+        en_n <= 1'b1;
+        we_n <= 1'b1;
       end else begin
-        en <= access;
-        we <= bank_wr[b];
+        en_n <= !access;
+        we_n <= !bank_wr[b];
       end
     end
+
+    assign en = !en_n;
+    assign we = !we_n;
 
     // Address and row are read by the macro only with en, so they need no reset
     always_ff @(posedge clk) begin
