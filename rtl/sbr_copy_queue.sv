@@ -22,7 +22,8 @@ module sbr_copy_queue
     // Requests to the result builder
     output logic      out_valid,
     input  logic      out_ready,
-    output copy_req_t out
+    output copy_req_t out,
+    input  logic      out_done
 );
 
   // ==========================================================================
@@ -32,12 +33,18 @@ module sbr_copy_queue
   copy_req_t             entries  [DEPTH];
   logic      [DEPTH-1:0] occupied;
   logic      [ PtrW-1:0] head;
+  logic      [ PtrW-1:0] next;
   logic      [ PtrW-1:0] tail;
+  logic                  take;
   logic                  pop;
 
-  assign out_valid = occupied[head];
-  assign out       = entries[head];
-  assign pop       = out_valid && out_ready;
+  // The builder takes the entry at next into a register of its own. The entry
+  // keeps its place at the head until out_done, so it still counts against its
+  // group and still answers duplicates while the builder holds it.
+  assign out_valid = occupied[next];
+  assign out       = entries[next];
+  assign take      = out_valid && out_ready;
+  assign pop       = out_done;
 
   // ==========================================================================
   // Admission
@@ -86,10 +93,14 @@ module sbr_copy_queue
     if (!rst_n) begin
       occupied <= '0;
       head     <= '0;
+      next     <= '0;
       tail     <= '0;
     end else begin
       if (pop) begin
         head <= head + 1'b1;
+      end
+      if (take) begin
+        next <= next + 1'b1;
       end
       if (push) begin
         tail <= tail + 1'b1;
@@ -117,6 +128,14 @@ module sbr_copy_queue
 
   a_push_into_free :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !staying[tail]);
+
+  // The builder holds one entry, and only the head can be done
+  a_one_handed_over :
+  assert property (@(posedge clk) disable iff (!rst_n) PtrW'(next - head) <= PtrW'(1));
+
+  a_done_handed_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_done |-> occupied[head] && (next != head));
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -36,6 +36,7 @@ module sbr_reliability
     output logic      copy_valid,
     input  logic      copy_ready,
     output copy_req_t copy,
+    input  logic      copy_done,
     output logic      notify_valid,
     input  logic      notify_ready,
     output pkt_meta_t notify,
@@ -251,7 +252,8 @@ module sbr_reliability
       .drop_valid(copy_drop),
       .out_valid (copy_valid),
       .out_ready (copy_ready),
-      .out       (copy)
+      .out       (copy),
+      .out_done  (copy_done)
   );
 
   sbr_notify_queue #(

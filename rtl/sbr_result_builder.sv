@@ -33,7 +33,8 @@ module sbr_result_builder
     input  pending_t               pend,
     input  logic                   copy_valid,
     output logic                   copy_ready,
-    input  copy_req_t              copy,
+    input  copy_req_t              copy_in,
+    output logic                   copy_done,
 
     // Buffer read port
     output logic                                  rd_valid,
@@ -143,6 +144,7 @@ module sbr_result_builder
   logic      [    GEN_W-1:0] stored_gen;
   pkt_meta_t                 stored_meta;
   logic                      lookup_valid;
+  copy_req_t                 copy;
   logic      [CFG.SLOTS-1:0] result_held;
 
   sbr_result_pick #(
@@ -205,9 +207,6 @@ module sbr_result_builder
   logic      [  OpenW-1:0] checks_open;
 
   logic                    start_cycle;
-  logic                    copy_gen_ok;
-  logic                    copy_seen;
-  logic                    copy_seen_ok;
   logic                    port_free;
   logic                    room;
   logic                    start_ok;
@@ -219,21 +218,57 @@ module sbr_result_builder
   logic                    go_known;
   pkt_meta_t               go_meta;
 
-  // Start conditions are registered, so only the grants reach read_start.
-  // The copy queue holds its head until it is taken, which lets the head's
-  // generation check be registered too. A copy started in the cycle its slot
-  // is released is then discarded after its read.
-  assign copy_gen_ok = (copy.gen == slot_gen[copy.slot[SlotBits-1:0]]);
-
+  // Start conditions are registered, so only the grants reach read_start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_cycle  <= 1'b0;
-      copy_seen    <= 1'b0;
-      copy_seen_ok <= 1'b0;
+      start_cycle <= 1'b0;
     end else begin
-      start_cycle  <= (phase == StartPhase - 1'b1);
-      copy_seen    <= copy_valid && !copy_ready;
-      copy_seen_ok <= copy_gen_ok;
+      start_cycle <= (phase == StartPhase - 1'b1);
+    end
+  end
+
+  // Held copy
+  logic copy_held;
+  logic copy_live;
+  logic copy_take;
+  logic copy_in_gen_ok;
+  logic copy_gen_ok;
+  logic copy_stale;
+  logic copy_leave;
+
+  // The next queued copy is taken into a register when the hold is empty, so
+  // copy_ready, copy_done and cpy_backlog all leave from flops and no egress
+  // grant reaches the reliability unit. The queue frees the entry on
+  // copy_done, one cycle after the start or drop.
+  assign copy_ready = !copy_held;
+  assign copy_take = copy_valid && copy_ready;
+  assign copy_in_gen_ok = (copy_in.gen == slot_gen[copy_in.slot[SlotBits-1:0]]);
+  assign copy_gen_ok = (copy.gen == slot_gen[copy.slot[SlotBits-1:0]]);
+
+  // The generation check is registered, and a copy started in the cycle its
+  // slot is released is discarded after its read. The backlog stays set while
+  // the hold refills from a queue that has more entries, to avoid losing the
+  // copy turn in the gap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_held   <= 1'b0;
+      copy_live   <= 1'b0;
+      copy        <= '0;
+      copy_done   <= 1'b0;
+      cpy_backlog <= 1'b0;
+    end else begin
+      copy_done   <= copy_leave;
+      cpy_backlog <= copy_valid || (copy_held && !copy_leave);
+      if (copy_take) begin
+        copy_held <= 1'b1;
+        copy_live <= copy_in_gen_ok;
+        copy      <= copy_in;
+      end else begin
+        copy_live <= copy_gen_ok;
+        if (copy_leave) begin
+          copy_held <= 1'b0;
+        end
+      end
     end
   end
 
@@ -241,19 +276,19 @@ module sbr_result_builder
   assign port_free = !rd_active || issue_final;
 
   assign start_ok = start_cycle && (buf_free != '0) && port_free && room;
-  assign go_copy = start_ok && grant_copy && copy_seen && copy_seen_ok;
+  assign go_copy = start_ok && grant_copy && copy_held && copy_live;
   assign go_new = start_ok && grant_result && cand_valid;
   assign go = go_copy || go_new;
 
   // A copy whose slot has moved on is dropped without a count
-  assign copy_ready = go_copy || (copy_seen && !copy_seen_ok);
+  assign copy_stale = copy_held && !copy_live;
+  assign copy_leave = go_copy || copy_stale;
   assign cand_take = go_new;
   assign lookup_valid = go_copy;
 
   // A class keeps its turn while the pick refills its candidate or a stale
   // copy request is dropped, so the turn is not lost to a short gap.
   assign res_backlog = cand_valid || any_pending;
-  assign cpy_backlog = copy_valid;
   assign read_start = go;
 
   assign go_slot = grant_copy ? copy.slot : cand_slot;
@@ -714,16 +749,16 @@ module sbr_result_builder
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
 
-  a_copy_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_ready |-> copy_valid);
+  a_copy_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> !copy_held);
 
-  a_copy_seen_held :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_seen |-> copy_valid);
+  a_copy_held_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_held |-> cpy_backlog);
 
   // A registered check stays true until the slot's release arrives
-  a_copy_seen_gen :
+  a_copy_live_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy_seen && copy_seen_ok && !(release_valid && (release_slot == copy.slot)) |->
+      copy_held && copy_live && !(release_valid && (release_slot == copy.slot)) |->
       copy_gen_ok);
 
   a_start_cycle :

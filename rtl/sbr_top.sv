@@ -174,6 +174,7 @@ module sbr_top
   logic                           copy_valid;
   logic                           copy_ready;
   copy_req_t                      copy;
+  logic                           copy_done;
   logic                           notify_valid;
   logic                           notify_ready;
   pkt_meta_t                      notify;
@@ -496,6 +497,7 @@ module sbr_top
       .copy_valid      (copy_valid),
       .copy_ready      (copy_ready),
       .copy            (copy),
+      .copy_done       (copy_done),
       .notify_valid    (notify_valid),
       .notify_ready    (notify_ready),
       .notify          (notify),
@@ -601,7 +603,8 @@ module sbr_top
       .pend         (pend),
       .copy_valid   (copy_valid),
       .copy_ready   (copy_ready),
-      .copy         (copy),
+      .copy_in      (copy),
+      .copy_done    (copy_done),
       .rd_valid     (res_rd_valid),
       .rd_addr      (res_rd_addr),
       .rd_data      (res_rd_data),

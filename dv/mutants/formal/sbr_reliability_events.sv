@@ -17,6 +17,7 @@ module sbr_reliability_events
     input logic         bld_notify_valid,
     input pkt_meta_t    bld_notify,
     input logic         copy_ready,
+    input logic         copy_done,
     input logic         notify_ready
 );
 
@@ -50,6 +51,7 @@ module sbr_reliability_events
       .copy_valid      (copy_valid),
       .copy_ready      (copy_ready),
       .copy            (copy),
+      .copy_done       (copy_done),
       .notify_valid    (notify_valid),
       .notify_ready    (notify_ready),
       .notify          (notify),
