@@ -10,7 +10,9 @@ named by module and test under ``dv/tests_top``, and unit testbenches are in
 ``dv/unit``. Rows DR-1 to DR-15 come
 from the first review, rows R2-1 to R2-6 from the second, and rows R3-1 to
 R3-10 from the review of chunk identity and of the questions the
-specification had left open.
+specification had left open. Rows DR-16 and DR-17 come from the review of the
+flops at the aggregation buffer's macro pins, which lengthened the
+read-modify-write loop to seven cycles.
 
 .. list-table::
    :header-rows: 1
@@ -306,3 +308,30 @@ specification had left open.
        advances on its own under the worker rule.
      - ``test_identity`` SlowPositionKeepsItsChunk, ``test_reliability``
        RandomLoss
+   * - DR-16
+     - Slot X held poison codes from an earlier aborted chunk, or random
+       contents after reset. Two children sent one-row payloads back to back,
+       so the second read row 0 four cycles after the first, before the
+       first write reached the macro. Its operand came from the forward, but
+       its own read returned a double-bit error, which would have poisoned
+       and aborted a healthy chunk.
+     - high
+     - An op that takes its operand from the adder output ignores its own
+       read data, ECC flags and error counts, as an overwrite does. Poison
+       reaches it through the forward only.
+     - ``test_schedule`` ForwardedReadAfterReset and ForwardedReadOverPoison,
+       and PoisonForwardedToLast and PoisonReadAtMacro for poison at four and
+       eight cycles
+   * - DR-17
+     - With the loop at seven cycles the completion write and every builder
+       read moved one cycle later, and the latency budget had not been
+       redone. At ``STREAM_BITS = 512`` the builder reads 16 rows, so that
+       build is about eight cycles slower than the default.
+     - medium
+     - The budget was redone. The 48-cycle target is held at the default
+       build, and the 512-bit figure is measured and reported beside it. A
+       top-level assertion checks that the builder reads a new result's rows
+       only after their last write has reached the macro.
+     - ``test_traffic`` IsolatedLatency and ``test_review_latency``
+       LastChildLatency at the ``full`` and ``narrow`` builds,
+       ``test_schedule`` BuilderAfterLastWrite

@@ -436,6 +436,15 @@ its partial before sending it up, and its parent widens it again, so every
 level of a tree rounds once. A parent's result passes through an inner engine
 unchanged apart from NaN canonicalization.
 
+The rows of a packet are combined with the slot in a read-modify-write loop
+over a buffer of four banks, one row per cycle. Two accumulations of one row
+are always a multiple of four cycles apart, and the write of an accumulation
+reaches the buffer eight cycles after its read. An accumulation four cycles
+behind another on the same row therefore takes its operand from the adder
+output and ignores its own read data and check bits. An accumulation eight or
+more cycles behind reads the stored word. A result row is read only after the
+last write to it has reached the buffer.
+
 
 8  Slot Lifecycle
 =================
@@ -792,6 +801,9 @@ Read                    Action on an uncorrectable word
 ======================  =================================================================
 first contribution      none, and the word is not counted or recorded, because the read
                         data of an overwrite is not used
+accumulation four       none, and the word is not counted or recorded, because the
+cycles behind another   operand comes from the adder output (section 7)
+on the same row
 accumulation            the sum is poisoned and written back with a poison code, and the
                         chunk is aborted with a POISON notification
 new result              the packet is discarded and the chunk is aborted with a POISON
