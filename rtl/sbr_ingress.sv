@@ -48,8 +48,10 @@ module sbr_ingress
   localparam int StageCountW = $clog2(StageDepth + 1);
   localparam int CreditW = $clog2(PACKET_CREDITS + 1);
   localparam int HeaderWaitLimit = HDR_WAIT_LIMIT;
+  localparam int HdrQueueDepth = HeaderWaitLimit;
+  localparam int HdrPtrW = $clog2(HdrQueueDepth);
+  localparam int HdrCountW = $clog2(HdrQueueDepth + 1);
   localparam int AheadW = CreditW + 1;
-  localparam int HdrW = $bits(hdr_req_t);
 
   typedef enum logic [1:0] {
     BEAT_HEADER,
@@ -134,38 +136,111 @@ module sbr_ingress
   end
 
   // ==========================================================================
+  // Checked header
+  // ==========================================================================
+
+  // The check results of a header beat are registered with the header, which
+  // takes credits, queue entries and events in the next cycle. This keeps the
+  // decode off the fanout of the accept, the longest path from the s_axis
+  // pins. Admission already counts the checked header, so this stage never
+  // stalls, and the header queue shows the header in that same cycle.
+  logic     checked_valid;
+  logic     checked_last;
+  logic     checked_pass;
+  drop_e    checked_drop;
+  logic     checked_in_range;
+  hdr_req_t checked_hdr;
+  logic     header_beat;
+  logic     credit_take;
+  logic     pad_take;
+  logic     static_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked_valid <= 1'b0;
+      checked_last  <= 1'b0;
+      checked_pass  <= 1'b0;
+    end else begin
+      checked_valid <= header_beat;
+      if (header_beat) begin
+        checked_last <= s_axis_tlast;
+        checked_pass <= static_pass;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_beat) begin
+      checked_drop     <= drop;
+      checked_in_range <= group_in_range;
+      checked_hdr      <= new_hdr;
+    end
+  end
+
+  assign credit_take = checked_valid && checked_pass;
+  assign pad_take    = credit_take && checked_last;
+  assign static_drop = checked_valid && !checked_pass;
+
+  // ==========================================================================
   // Beat tracking
   // ==========================================================================
 
-  beat_state_e               state;
-  logic        [  ROW_W-1:0] row_count;
-  logic        [  ROW_W-1:0] last_row;
-  logic        [CreditW-1:0] credits_used;
-  logic                      credit_free;
-  logic                      header_room;
-  logic                      header_open;
-  logic                      evt_hold_valid;
-  logic                      pay_full;
-  logic                      beat_accept;
-  logic                      beat;
-  logic                      header_beat;
-  logic                      payload_beat;
-  logic                      discard_beat;
-  logic                      row_is_last;
-  logic                      credit_take;
+  beat_state_e                     state;
+  logic        [        ROW_W-1:0] row_count;
+  logic        [        ROW_W-1:0] last_row;
+  logic        [      CreditW-1:0] credits_used;
+  logic        [    HdrCountW-1:0] hdr_count;
+  logic        [PayloadCountW-1:0] ram_count;
+  logic                            room_now;
+  logic                            room_behind;
+  logic                            header_open;
+  logic                            pay_full;
+  logic                            beat_accept;
+  logic                            beat;
+  logic                            payload_beat;
+  logic                            discard_beat;
+  logic                            first_discard;
+  logic                            row_is_last;
+  logic                            hold_header;
+  logic                            pad_behind;
+  logic                            skip_payload;
 
-  assign credit_free = (credits_used != CreditW'(PACKET_CREDITS));
+  // Copies of the check result for admission alone. They keep the
+  // high-fanout check flags off the s_axis_tready path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_header  <= 1'b0;
+      pad_behind   <= 1'b0;
+      skip_payload <= 1'b0;
+    end else begin
+      hold_header  <= header_beat && s_axis_tlast && !static_pass;
+      pad_behind   <= header_beat && s_axis_tlast && static_pass;
+      skip_payload <= header_beat && !s_axis_tlast && !static_pass;
+    end
+  end
+
+  // A header beat takes a credit, a header queue entry and, when it ends the
+  // packet, a payload entry. Behind a checked header-only packet that passed,
+  // room is needed for both.
+  assign room_now = (credits_used != CreditW'(PACKET_CREDITS)) &&
+                    (hdr_count < HdrCountW'(HeaderWaitLimit)) && !pay_full;
+  assign room_behind = (credits_used < CreditW'(PACKET_CREDITS - 1)) &&
+                       (hdr_count < HdrCountW'(HeaderWaitLimit - 1)) &&
+                       (ram_count < PayloadCountW'(PayloadDepth - 1));
 
   // A header beat that follows a statically dropped header-only packet waits
-  // one cycle, because that drop left its second event queued. A header beat
-  // also waits while HeaderWaitLimit headers wait for op issue, which bounds
-  // its lag when spawned ops hold the op pipeline.
-  assign header_open = enable && credit_free && header_room && !evt_hold_valid;
+  // one cycle, because that drop leaves its second event queued. A header
+  // beat also waits while HeaderWaitLimit headers wait for op issue, which
+  // bounds its lag when spawned ops hold the op pipeline.
+  assign header_open = enable && !hold_header && (pad_behind ? room_behind : room_now);
+
+  // The first beat after a dropped header is discarded
+  assign first_discard = (state == BEAT_PAYLOAD) && static_drop;
 
   always_comb begin
     case (state)
-      BEAT_HEADER:  beat_accept = header_open && !pay_full;
-      BEAT_PAYLOAD: beat_accept = !pay_full;
+      BEAT_HEADER:  beat_accept = header_open;
+      BEAT_PAYLOAD: beat_accept = !pay_full || skip_payload;
       default:      beat_accept = 1'b1;
     endcase
   end
@@ -174,10 +249,9 @@ module sbr_ingress
 
   assign beat = s_axis_tvalid && s_axis_tready;
   assign header_beat = beat && (state == BEAT_HEADER);
-  assign payload_beat = beat && (state == BEAT_PAYLOAD);
-  assign discard_beat = beat && (state == BEAT_DISCARD);
+  assign payload_beat = beat && (state == BEAT_PAYLOAD) && !static_drop;
+  assign discard_beat = beat && ((state == BEAT_DISCARD) || first_discard);
   assign row_is_last = (row_count == last_row);
-  assign credit_take = header_beat && static_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,16 +259,14 @@ module sbr_ingress
       row_count <= '0;
       last_row  <= '0;
     end else begin
+      if (first_discard) begin
+        state <= BEAT_DISCARD;
+      end
+
       if (header_beat) begin
         row_count <= '0;
         last_row  <= new_last_row;
-        if (s_axis_tlast) begin
-          state <= BEAT_HEADER;
-        end else if (static_pass) begin
-          state <= BEAT_PAYLOAD;
-        end else begin
-          state <= BEAT_DISCARD;
-        end
+        state     <= s_axis_tlast ? BEAT_HEADER : BEAT_PAYLOAD;
       end
 
       if (payload_beat) begin
@@ -228,55 +300,75 @@ module sbr_ingress
   // Header queue
   // ==========================================================================
 
-  // Every queued header holds a credit, so a queue of PACKET_CREDITS entries
-  // never fills.
-  logic               hdr_full;
-  logic               hdr_empty;
-  logic               hdr_pop;
-  logic [   HdrW-1:0] hdr_rdata;
-  logic [CreditW-1:0] hdr_count;
+  // Admission holds the queue to HeaderWaitLimit entries, counting the
+  // checked header. An empty queue passes the checked header straight to its
+  // output, and an entry written and taken in one cycle leaves the count
+  // unchanged.
+  logic                   hdr_empty;
+  logic                   hdr_pop;
+  logic     [HdrPtrW-1:0] hdr_wr_ptr;
+  logic     [HdrPtrW-1:0] hdr_rd_ptr;
+  hdr_req_t               hdr_mem    [HdrQueueDepth];
 
-  assign hdr_pop     = hdr_valid && hdr_ready;
-  assign header_room = (hdr_count < CreditW'(HeaderWaitLimit));
+  function automatic logic [HdrPtrW-1:0] hdr_next(logic [HdrPtrW-1:0] ptr);
+    return (32'(ptr) == HdrQueueDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
 
-  sbr_fifo #(
-      .WIDTH(HdrW),
-      .DEPTH(PACKET_CREDITS)
-  ) u_hdr_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (credit_take),
-      .wdata(new_hdr),
-      .full (hdr_full),
-      .pop  (hdr_pop),
-      .rdata(hdr_rdata),
-      .empty(hdr_empty),
-      .count(hdr_count)
-  );
+  assign hdr_empty = (hdr_count == '0);
+  assign hdr_valid = !hdr_empty || credit_take;
+  assign hdr = hdr_empty ? checked_hdr : hdr_mem[hdr_rd_ptr];
+  assign hdr_pop = hdr_valid && hdr_ready;
 
-  assign hdr_valid = !hdr_empty;
-  assign hdr = hdr_req_t'(hdr_rdata);
+  // Every checked header is written at the write pointer, which moves only
+  // for a header that passed. This keeps the pass flag, which also drives
+  // hdr_valid, off the write enables.
+  always_ff @(posedge clk) begin
+    if (checked_valid) begin
+      hdr_mem[hdr_wr_ptr] <= checked_hdr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_wr_ptr <= '0;
+      hdr_rd_ptr <= '0;
+      hdr_count  <= '0;
+    end else begin
+      if (credit_take) begin
+        hdr_wr_ptr <= hdr_next(hdr_wr_ptr);
+      end
+      if (hdr_pop) begin
+        hdr_rd_ptr <= hdr_next(hdr_rd_ptr);
+      end
+      if (credit_take != hdr_pop) begin
+        hdr_count <= credit_take ? hdr_count + 1'b1 : hdr_count - 1'b1;
+      end
+    end
+  end
 
   // Headers queued and issued, for the command barrier. The accepted count
-  // keeps its successor in a register, because credit_take comes from the
-  // s_axis beat and synthesis would otherwise fold it into the carry chain.
+  // keeps its successor in a register and shows it while a header is checked,
+  // so the barrier counts a header from the edge that takes its beat.
+  logic [BARRIER_W-1:0] hdr_accepted;
   logic [BARRIER_W-1:0] hdr_accepted_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_accepted_count <= '0;
-      hdr_accepted_next  <= BARRIER_W'(1);
-      hdr_taken_count    <= '0;
+      hdr_accepted      <= '0;
+      hdr_accepted_next <= BARRIER_W'(1);
+      hdr_taken_count   <= '0;
     end else begin
       if (credit_take) begin
-        hdr_accepted_count <= hdr_accepted_next;
-        hdr_accepted_next  <= hdr_accepted_next + 1'b1;
+        hdr_accepted      <= hdr_accepted_next;
+        hdr_accepted_next <= hdr_accepted_next + 1'b1;
       end
       if (hdr_pop) begin
         hdr_taken_count <= hdr_taken_count + 1'b1;
       end
     end
   end
+
+  assign hdr_accepted_count = credit_take ? hdr_accepted_next : hdr_accepted;
 
   // ==========================================================================
   // Payload queue
@@ -289,7 +381,9 @@ module sbr_ingress
   logic       [EntryW-1:0] pay_rdata;
   row_entry_t              pay_out;
 
-  // Framing is judged on the beat where the declared length ends
+  // Framing is judged on the beat where the declared length ends. The padded
+  // entry of a header-only packet is written once its header is checked,
+  // which never meets a payload beat.
   always_comb begin
     pay_push         = 1'b0;
     pay_in.data      = s_axis_tdata;
@@ -298,10 +392,10 @@ module sbr_ingress
     pay_in.last      = 1'b0;
     pay_in.frame_err = 1'b0;
 
-    if (credit_take && s_axis_tlast) begin
+    if (pad_take) begin
       pay_push         = 1'b1;
       pay_in.pad       = 1'b1;
-      pay_in.extra     = new_last_row;
+      pay_in.extra     = last_row;
       pay_in.last      = 1'b1;
       pay_in.frame_err = 1'b1;
     end
@@ -327,18 +421,17 @@ module sbr_ingress
   // The write is registered, so no s_axis pin reaches the RAM in its own
   // cycle. The count takes an entry when it is accepted, and the entry in the
   // write register is not read before it lands.
-  logic                           write_valid;
-  row_entry_t                     write_entry;
-  logic                           ram_readable;
-  logic       [ PayloadAddrW-1:0] ram_wr_ptr;
-  logic       [ PayloadAddrW-1:0] ram_rd_ptr;
-  logic       [PayloadCountW-1:0] ram_count;
-  logic                           ram_read;
-  logic                           ram_read_pending;
-  logic       [       EntryW-1:0] ram_read_data;
-  logic                           stage_full;
-  logic       [  StageCountW-1:0] stage_count;
-  logic       [    StageCountW:0] stage_after_pop;
+  logic                          write_valid;
+  row_entry_t                    write_entry;
+  logic                          ram_readable;
+  logic       [PayloadAddrW-1:0] ram_wr_ptr;
+  logic       [PayloadAddrW-1:0] ram_rd_ptr;
+  logic                          ram_read;
+  logic                          ram_read_pending;
+  logic       [      EntryW-1:0] ram_read_data;
+  logic                          stage_full;
+  logic       [ StageCountW-1:0] stage_count;
+  logic       [   StageCountW:0] stage_after_pop;
 
   assign pay_full = (ram_count == PayloadCountW'(PayloadDepth));
   assign stage_after_pop = {1'b0, stage_count} + (StageCountW+1)'(ram_read_pending) -
@@ -368,9 +461,18 @@ module sbr_ingress
     end
   end
 
+  // The data field takes every accepted beat, so the padded entry of a
+  // header-only packet, written a cycle after its beat, still holds the data
+  // of a beat that was sent.
   always_ff @(posedge clk) begin
+    if (beat) begin
+      write_entry.data <= pay_in.data;
+    end
     if (pay_push) begin
-      write_entry <= pay_in;
+      write_entry.pad       <= pay_in.pad;
+      write_entry.extra     <= pay_in.extra;
+      write_entry.last      <= pay_in.last;
+      write_entry.frame_err <= pay_in.frame_err;
     end
   end
 
@@ -448,19 +550,20 @@ module sbr_ingress
   cnt_evt_t packet_in_evt;
   cnt_evt_t drop_evt;
   cnt_evt_t evt_hold;
+  logic     evt_hold_valid;
 
   always_comb begin
     packet_in_evt             = '0;
     packet_in_evt.kind        = CE_PACKET_IN;
-    packet_in_evt.group_valid = group_in_range;
-    packet_in_evt.group       = GROUP_W'(in_hdr.group);
+    packet_in_evt.group_valid = checked_in_range;
+    packet_in_evt.group       = checked_hdr.group;
     packet_in_evt.reason      = DROP_NONE;
     packet_in_evt.fault       = EV_NONE;
-    packet_in_evt.seq         = in_hdr.seq;
+    packet_in_evt.seq         = checked_hdr.seq;
 
     drop_evt                  = packet_in_evt;
     drop_evt.kind             = CE_DROP;
-    drop_evt.reason           = drop;
+    drop_evt.reason           = checked_drop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -469,14 +572,14 @@ module sbr_ingress
       evt            <= '0;
       evt_hold_valid <= 1'b0;
     end else begin
-      evt_valid      <= header_beat || evt_hold_valid;
+      evt_valid      <= checked_valid || evt_hold_valid;
       evt            <= evt_hold_valid ? evt_hold : packet_in_evt;
-      evt_hold_valid <= header_beat && !static_pass;
+      evt_hold_valid <= static_drop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (header_beat) begin
+    if (static_drop) begin
       evt_hold <= drop_evt;
     end
   end
@@ -529,9 +632,44 @@ module sbr_ingress
 
   always_ff @(posedge clk) begin
     if (credit_take) begin
-      shadow_last_row[shadow_wr] <= new_last_row;
+      shadow_last_row[shadow_wr] <= checked_hdr.last_row;
     end
   end
+
+  // Shadow of the header queue, in the order headers were checked
+  localparam int ShadowHdrDepth = 2 * HdrQueueDepth;
+  localparam int ShadowHdrPtrW = $clog2(ShadowHdrDepth);
+
+  hdr_req_t shadow_hdr[ShadowHdrDepth];
+  logic [ShadowHdrPtrW-1:0] shadow_hdr_wr;
+  logic [ShadowHdrPtrW-1:0] shadow_hdr_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_hdr_wr <= '0;
+      shadow_hdr_rd <= '0;
+    end else begin
+      if (credit_take) begin
+        shadow_hdr_wr <= shadow_hdr_wr + 1'b1;
+      end
+      if (hdr_pop) begin
+        shadow_hdr_rd <= shadow_hdr_rd + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_take) begin
+      shadow_hdr[shadow_hdr_wr] <= checked_hdr;
+    end
+  end
+
+  // A header taken in the cycle it is checked has no shadow entry yet
+  logic     shadow_hdr_empty;
+  hdr_req_t shadow_hdr_head;
+
+  assign shadow_hdr_empty = (shadow_hdr_wr == shadow_hdr_rd);
+  assign shadow_hdr_head  = shadow_hdr_empty ? checked_hdr : shadow_hdr[shadow_hdr_rd];
 
   // Handshake holds
   logic             hdr_stalled;
@@ -555,19 +693,44 @@ module sbr_ingress
   assert property (@(posedge clk) disable iff (!rst_n) packet_retire |-> credits_used != '0);
 
   a_header_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) header_beat |-> credit_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_beat |-> credits_used + CreditW'(credit_take) < CreditW'(PACKET_CREDITS));
 
-  a_hdr_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> !hdr_full);
+  a_checked_once :
+  assert property (@(posedge clk) disable iff (!rst_n) checked_valid == $past(header_beat));
+
+  a_admission_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {hold_header, pad_behind, skip_payload} ==
+      {static_drop && checked_last, pad_take, static_drop && !checked_last});
+
+  a_checked_header_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_valid && state == BEAT_HEADER |-> checked_last);
+
+  a_hdr_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_valid |-> hdr_count < HdrCountW'(HdrQueueDepth));
+
+  a_hdr_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_pop |-> !hdr_empty || credit_take);
 
   a_header_wait_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= CreditW'(HeaderWaitLimit));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_count + HdrCountW'(credit_take) <= HdrCountW'(HeaderWaitLimit));
 
-  a_hdr_fifo_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= credits_used);
+  a_hdr_queue_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) CreditW'(hdr_count) <= credits_used);
+
+  a_header_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_pop |-> (!shadow_hdr_empty || credit_take) && hdr == shadow_hdr_head);
 
   a_payload_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) pay_push |-> !pay_full);
+
+  a_pad_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) pad_take |-> !payload_beat);
 
   a_payload_ram_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ram_count <= PayloadCountW'(PayloadDepth));
@@ -584,7 +747,7 @@ module sbr_ingress
       pad_index != '0 |-> !pay_empty && pay_out.last && pad_index <= pay_out.extra);
 
   a_event_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) header_beat |-> !evt_hold_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) checked_valid |-> !evt_hold_valid);
 
   a_row_after_header :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -611,8 +774,7 @@ module sbr_ingress
   assert property (@(posedge clk) disable iff (!rst_n) row_stalled |=> $stable(row_bundle));
 
   a_accepted_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_accepted_next == hdr_accepted_count + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_accepted_next == hdr_accepted + 1'b1);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
