@@ -11,7 +11,8 @@ seed=$2
 shift 2
 table=dv/mutants/table.tsv
 [ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# Numbers continue after the highest id, since rows whose line is gone leave the table
+next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1 ))
 
 # Test that must catch a fault in each file
 test_for() {
@@ -23,10 +24,10 @@ test_for() {
     sbr_slot_alloc|sbr_free_list) echo "dv/unit/slot_alloc" ;;
     sbr_tracker) echo "dv/unit/tracker" ;;
     sbr_cmd_engine|sbr_cmd_park|sbr_cmd_walker) echo "dv/unit/cmd_engine" ;;
-    sbr_regs|sbr_counters|sbr_event_queue|sbr_op_issue|sbr_group_table) echo "dv/test_top.py::test_top[small-test_commands]" ;;
-    sbr_reliability|sbr_copy_queue|sbr_notify_queue) echo "dv/test_top.py::test_top[small-test_reliability]" ;;
-    sbr_ingress) echo "dv/test_top.py::test_top[small-test_drops]" ;;
-    *) echo "dv/test_top.py::test_top[small-test_datapath]" ;;
+    sbr_regs|sbr_counters|sbr_event_queue|sbr_op_issue|sbr_group_table) echo "dv/tests_top/test_commands.py" ;;
+    sbr_reliability|sbr_copy_queue|sbr_notify_queue) echo "dv/tests_top/test_reliability.py" ;;
+    sbr_ingress) echo "dv/tests_top/test_drops.py" ;;
+    *) echo "dv/tests_top/test_datapath.py" ;;
   esac
 }
 
