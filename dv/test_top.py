@@ -54,6 +54,7 @@ CORNER_CASES = {
     "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
     "test_commands": ["QuotaCut"],
     "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors"],
+    "test_schedule": None,
 }
 
 # The performance targets are measured at the default build only
@@ -63,6 +64,12 @@ PERFORMANCE = {
     "test_review_latency": None,
     "test_header_lag": None,
     "test_datapath": ["SameSlotFull"],
+}
+
+# The latency figures are also reported at the 512-bit width, where the target does not apply
+NARROW_LATENCY = {
+    "test_traffic": ["IsolatedLatency"],
+    "test_review_latency": ["LastChildLatency"],
 }
 
 
@@ -83,6 +90,7 @@ PLANS = {name: EVERY_BUILD for name in BUILDS}
 PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
+PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 
 MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
 
