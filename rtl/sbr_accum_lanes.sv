@@ -44,7 +44,7 @@ module sbr_accum_lanes
   localparam int DataW = CFG.STREAM_BITS;
   localparam int WideLanes = Lanes / 2;
   localparam int HalfW = 16;
-  localparam int CopyLanes = 8;
+  localparam int CopyLanes = 2;
   localparam int Copies = (Lanes + CopyLanes - 1) / CopyLanes;
 
   // Upper lanes of a 32-bit type carry no element, but the whole row is
