@@ -36,6 +36,19 @@ def make_payload(rng, dtype, length, special=0.0):
         return values.astype(np.float16).tobytes()
 
 
+def ints(rng, length):
+    """Random INT32 payload of length bytes."""
+    values = rng.integers(-(1 << 31), 1 << 31, size=length // 4, dtype=np.int64)
+    return values.astype("<i4").tobytes()
+
+
+def int_sum(*payloads):
+    """INT32 sum of whole contributions, independent of the model."""
+    total = np.zeros(len(payloads[0]) // 4, dtype=np.int64)
+    for payload in payloads:
+        total += np.frombuffer(payload, dtype="<i4")
+    return (total & 0xFFFFFFFF).astype("<u4").tobytes()
+
 class Job:
     """The workers of one group: child c sends chunk S + W only after it has the result of S."""
 

@@ -14,7 +14,7 @@ from sbr_model import arith, regs
 from sbr_model.packet import Header
 from tb.base import ROOT, SbrTest
 from tb.bench import TestFailure, cycle_now
-from tb.traffic import Job
+from tb.traffic import Job, int_sum, ints
 
 INT32 = arith.DT_INT32
 TICK = 256
@@ -23,18 +23,6 @@ TICK = 256
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
-
-def ints(rng, length):
-    values = rng.integers(-(1 << 31), 1 << 31, size=length // 4, dtype=np.int64)
-    return values.astype("<i4").tobytes()
-
-
-def int_sum(*payloads):
-    """INT32 sum of whole contributions, independent of the model."""
-    total = np.zeros(len(payloads[0]) // 4, dtype=np.int64)
-    for payload in payloads:
-        total += np.frombuffer(payload, dtype="<i4")
-    return (total & 0xFFFFFFFF).astype("<u4").tobytes()
 
 
 def inject_word(lane, bit_a, bit_b=None):

@@ -10,25 +10,13 @@ from pyuvm import uvm_subscriber
 from sbr_model import arith, regs
 from tb.base import SEED, SbrTest
 from tb.bench import TestFailure, cycle_now
-from tb.traffic import make_payload
+from tb.traffic import int_sum, ints, make_payload
 
 INT32 = arith.DT_INT32
 BF16 = arith.DT_BF16
 
 # Tests of this module started in this simulation, in order
 STARTED = []
-
-
-def ints(rng, length):
-    values = rng.integers(-(1 << 31), 1 << 31, size=length // 4, dtype=np.int64)
-    return values.astype("<i4").tobytes()
-
-
-def int_sum(*payloads):
-    total = np.zeros(len(payloads[0]) // 4, dtype=np.int64)
-    for payload in payloads:
-        total += np.frombuffer(payload, dtype="<i4")
-    return (total & 0xFFFFFFFF).astype("<u4").tobytes()
 
 
 def inject_word(lane, bit_a, bit_b):
