@@ -1418,6 +1418,11 @@ The targets below are measured by the tests at the default build
    * - header decision lag at most 104 cycles
      - the one-row traffic above, under the conditions of section 15.1
 
+The latency target applies at the default 1,024-bit stream. At
+``STREAM_BITS = 512`` a result has 16 rows, which the result builder reads one
+per cycle, so the figure there is up to eight cycles higher. It is measured
+and reported at that width but not held to 48 cycles.
+
 Groups are isolated from each other only while the quotas of the running
 groups sum to at most ``SLOTS``. A group at full rate holds ``W + 1`` slots,
 and up to ``2W`` while its workers are skewed.
