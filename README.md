@@ -42,9 +42,12 @@ testbench. Its behaviour at the ports and registers is specified in
 - FP32 adders of four pipeline stages with round to nearest even and
   subnormals, INT32 wrap, FP and INT32 min and max, exact BF16/FP16 widening
   and RNE narrowing.
-- A read-modify-write accumulator on a 4-phase bank schedule with forwarding,
-  so beats of two children to one slot in consecutive cycles never stall.
+- A read-modify-write accumulator on a 4-phase bank schedule with a
+  seven-cycle loop and forwarding, so beats of two children to one slot in
+  consecutive cycles never stall.
 - SECDED on every word; an uncorrectable error poisons and aborts the chunk.
+  Every macro pin of the buffer is driven from a flop, and both read ports
+  return their decoded words from flops.
 - Receipt tracking, unicast copies for late retransmissions, upward re-sends,
   three timeouts, aborted and expired marks with late notifications.
 - Epoch reconfiguration: create, modify, retire, abort and set quota, with
@@ -75,7 +78,7 @@ in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
 | `dense` | 1024 | 16 | 64 | 1024 | common set |
 | `layout` | 128 | 128 | 64 | 1024 | common set |
 | `middle` | 256 | 64 | 16 | 1024 | common set, corner cases |
-| `narrow` | 1024 | 256 | 48 | 512 | common set |
+| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency |
 
 The common set carries every operation and data type at a root and an inner
 node, the four group commands, loss with retransmissions and copies, timeouts
@@ -85,7 +88,9 @@ and the build's widest group (`test_datapath` OpsTypesRoot and OpsTypesInner,
 RetireWithParentOutstanding, and all of `test_children`). The corner cases of
 the requirements (`test_datapath` SpecialValues, SameSlotFull and
 SameSlotShort, `test_commands` QuotaCut, `test_reliability` RetransmitCopy,
-RetireWithParentOutstanding and EccErrors) run at 512 and 1,024 bits. The
+RetireWithParentOutstanding and EccErrors), with all of `test_schedule`
+(forwarded reads over stale and poisoned rows, poison through the forward and
+at the macro, the builder's earliest read), run at 512 and 1,024 bits. The
 64-child group is exercised at the default build by `test_children`
 WidestGroup and WidestGroupLoss.
 
@@ -113,30 +118,32 @@ the cores and memory allow (2 GB each) and runs one simulation per core;
 
 ## Measured results
 
-The figures below were measured by `make test` on this release, at the
-default build, with no egress backpressure. Each test prints its figure as a
-`FIGURE` line in its simulation log (`build/dv/full/runs/<module>/sim.log`).
+The figures below were measured by `make test` on the RTL of this release, at
+the default build unless the row names another, with no egress backpressure.
+Each test prints its figure as a `FIGURE` line in its simulation log
+(`build/dv/<build>/runs/<module>/sim.log`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Ingress acceptance, 1 KiB BF16, 16 children, 64 groups, window 4 | at least 97% | 100.0% of 69,000 cycles, no drop | `test_traffic` FullRate |
-| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 36 worst, 34.2 mean | `test_traffic` FullRate |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 35 worst, 33.2 mean | `test_traffic` FullRate |
 | The same for an isolated chunk | at most 48 cycles | 35 | `test_traffic` IsolatedLatency |
-| The same when the last child of 64 groups sends back to back | at most 48 cycles | 35 | `test_review_latency` LastChildLatency |
+| The same when the last child of 64 groups sends back to back | at most 48 cycles | 34 | `test_review_latency` LastChildLatency |
+| The same two figures at the 512-bit `narrow` build, where a result has 16 rows | reported, not held to 48 | 39 isolated, 42 for 64 groups | the same two tests on `narrow` |
 | Throughput of 32 running groups while 100 commands run on others | at least 98% of the rate before | 100.05%, no drop | `test_traffic` ReconfigChurn |
-| Abort completion, one-row headers on every issue slot | 492 cycles (specification bound) | 436 | `test_review` AbortBoundUnderHeaders |
+| Abort completion, one-row headers on every issue slot | 492 cycles (specification bound) | 436 on `small` | `test_review` AbortBoundUnderHeaders |
 | Header beat to its decision, one-row packets back to back | 7 cycles alone, 104 with spawned ops (specification bound) | 7 alone, 77 worst with receipt acks | `test_header_lag` |
 | Ingress rate of one-row packets | one per 4 cycles alone, one per 5 with acks (specification) | 3.40 and 4.71 cycles per packet | `test_header_lag` |
-| `m_axis` beats with `m_axis_tready` held high | one per cycle | 102 beats in 102 cycles | `test_reliability` HeldResultsLeaveAtFullRate |
+| `m_axis` beats with `m_axis_tready` held high | one per cycle | 102 beats in 102 cycles on `small` | `test_reliability` HeldResultsLeaveAtFullRate |
 
 Other checks and their results:
 
 | Check | Result | Command |
 |---|---|---|
 | Unit testbenches (FP32 adder against softfloatpy, lane, widening and narrowing against ml-dtypes, SECDED, slot allocator, tracker, command engine) | pass | `make test` |
-| Top-level tests, `full` and `small` builds | 74 pytest cases pass (with the unit and model tests) | `make test` |
-| Top-level tests, the other five builds | pass, 99 pytest cases in all with the unit and model tests | `make test` |
-| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | line 98.6% (574 of 582 points), branch 97.8% (825 of 844) (target 90%) | `make coverage` |
+| Top-level tests, `full` and `small` builds | 82 pytest cases pass (with the unit and model tests) | `make test` |
+| Top-level tests, the other five builds | pass, 105 pytest cases in all with the unit and model tests | `make test` |
+| Line and branch coverage of `rtl/`, all builds merged, exclusions with reasons in `dv/cover/waivers.tsv` | line 98.65% (584 of 592 points), branch 97.93% (901 of 920) (target 90%) | `make coverage` |
 | Test plan cover points (drop reasons, commands in every group state, slot-state transitions, each egress class granted while the other two wait, corner cases) | 76 of 76 hit | `make coverage` |
 | Slot ownership and tracker completion at 8 slots, 4 children | proved (k-induction), covers reached | `make formal` |
 | Message protocol (root and inner node) and slot-op pipeline models | 4 runs pass, about 6 minutes; what they leave out is in `model/README.rst` | `make model` |
@@ -149,39 +156,44 @@ Of the 32 mutant rows in `dv/mutants/table.tsv` (deliberate test bugs, see
 compare of the result builder, 28 are killed by their tests and M03 by a
 SymbiYosys check that leaves undefined values free. M07 and M23 are proved
 equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
-in `dv/mutants/waivers.tsv`.
+in `dv/mutants/waivers.tsv`. M20 left the table when its line went with the
+accumulator's flag register, and M33 was drawn in its place.
 
-`.ci/run` passed on a clean clone of revision d21cc35 with an empty HOME,
-restricted to two cores (`taskset -c 0,1`, so that `nproc` gives 2), in 76
-minutes, while the other six cores ran synthesis and layout. `make coverage`
-took 39 minutes of it, `make formal` about 4 and `make mutants` 31. On six
-cores (`nproc` gives 6) it passed on a clean clone of revision f242157, whose
-code is that of d21cc35, with an empty HOME in 38 minutes, while a layout
-finished its last steps on the same machine during the first 15. On eight
-cores it passed on revision ade16a5 in 46 minutes (143 processor minutes),
-with two layout runs and a gate-level synthesis on part of the machine, and
-it has not been timed on eight cores on this revision.
+`.ci/run` passed on a clean clone of revision 079c47b, whose RTL and tests
+are those of this release, with an empty HOME on eight cores (`nproc` gives
+8) in 14.5 minutes, while a full-size synthesis shared the machine.
+`make test` under coverage took 9 minutes of it, `make formal` about 2 and
+`make mutants` under 4. It has not been timed on two cores on this release;
+on revision d21cc35 it passed on two cores (`taskset -c 0,1`) in 76 minutes.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-`make synth` at full size passed on the RTL of revision d21cc35 with 145.8 ps
-of worst setup slack at the slow corner (778,292 cells and macros before
-buffering).
-`syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_ingress`,
-`sbr_op_issue`, `sbr_group_table`, `sbr_tracker`, `sbr_accum_ctrl`,
-`sbr_egress_sched`, `sbr_event_queue`, `sbr_counters`, `sbr_regs` and, at the
-smallest build, `sbr_slot_alloc`, `sbr_reliability`, `sbr_result_builder` and
-`sbr_cmd_engine` on RTL identical to this release, and `sbr_lane` on an
-earlier revision whose elaborated RTL is the same, with no router violation or
-unrouted net and positive setup and hold slack at both corners.
-`sbr_agg_buffer` does not close (known issues). `make gate`
-synthesized the smallest build (464,223 cells) on revision d21cc35, took it
-out of reset from unknown state with every control output known, and passed
-the main-path test with every control output known in every cycle.
+`make synth` at full size passed on the RTL of this release (revision
+8304fce) with 928.1 ps of worst setup slack at the slow corner, and every path
+group has at least 928.1 ps (800,250 cells and macros before buffering). The
+worst register-to-register stage, 1,671.9 ps, runs from a lane-control copy to
+the first adder stage of one of its two lanes (known issues).
+Every unit changed in this release was synthesized alone at 128 slots and 128
+groups (`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`), and each one's worst
+stage is at most 1,388.1 ps (`syn/README.rst` section 5.2). The buffer alone
+has no path from a port to a macro pin or from a macro pin to a port.
+`syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_op_issue`,
+`sbr_group_table`, `sbr_tracker`, `sbr_egress_sched`, `sbr_event_queue`,
+`sbr_counters`, `sbr_regs` and, at the smallest build, `sbr_slot_alloc` and
+`sbr_cmd_engine` on RTL that is unchanged in this release apart from package
+constants they do not read, with no router violation or unrouted net and
+positive setup and hold slack at both corners. `sbr_ingress`,
+`sbr_accum_ctrl`, `sbr_lane`, `sbr_result_builder` and `sbr_reliability`
+were routed clean on earlier revisions and have not been laid out again, and
+`sbr_agg_buffer` has not been laid out since its macro pins were given flops
+(known issues). `make gate` synthesized the smallest build (464,223 cells) on
+revision d21cc35, took it out of reset from unknown state with every control
+output known, and passed the main-path test; it has not been run on this
+release.
 
-This release is not named 1.0, because one unit, `sbr_agg_buffer`, does not
-close at layout: after three attempts its best result still has negative
-setup and hold slack at the slow corner (known issues). Every other unit is
-routed clean at both corners on the release RTL.
+This release is not named 1.0. The aggregation buffer has not been laid out
+with its macro-pin flops, the units changed in this release have not been laid
+out again, and the gate-level run and two-core CI have not been repeated on
+it.
 
 ## Known issues
 
@@ -190,14 +202,18 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Aggregation buffer layout | `sbr_agg_buffer` does not close. Its third layout, the first with the macro stacks of `syn/macros_agg_buffer.tcl` (revision 069dee0, smallest build, 41,328 cells), placed with 91.4 ps of setup slack and stopped in clock tree synthesis: the clock tree to its 148 macros moves the macro paths by about 750 ps, which leaves -305.5 ps of setup slack at WC from the macro read data through the SECDED decoders to `rmw_rd_ded` and `res_rd_sbe`, and -215.5 ps of hold slack at the macro write data when hold repair reached the flow's buffer limit. Every port of the unit meets a macro through logic alone, so the port budgets of the constraints cannot hold the insertion delay. Closing it needs registers on both sides of the macros, which changes the accumulator's 4-phase schedule, or unit constraints that carry the clock insertion delay. The two earlier attempts, with the flow's macro placer, failed in detailed placement. |
+| Aggregation buffer layout | `sbr_agg_buffer` has not been laid out since every macro pin was given a flop. Its last layout (revision 069dee0, smallest build, the macro stacks of `syn/macros_agg_buffer.tcl`) stopped in clock tree synthesis with -305.5 ps of setup slack at WC from the macro read data through the decoders to the ports and -215.5 ps of hold slack at the macro write data, because every port met a macro pin through logic and the clock tree reaches the macros about 750 ps after the ports. On this release no port reaches a macro pin and no macro output reaches a port through logic (`syn/README.rst` section 5.2), which removes that cause, but whether the unit closes is not known until it is laid out. The two attempts before that one, with the flow's macro placer, failed in detailed placement. |
+| Changed units not laid out again | `sbr_ingress`, `sbr_accum_ctrl`, `sbr_lane`, `sbr_result_builder` and `sbr_reliability` changed in this release (input stage, seven-cycle loop, kept lane flops, registered copy handshake) and have not been laid out on its RTL. Their layout rows in `syn/README.rst` section 5.3 are for earlier revisions. The other units' RTL is unchanged apart from constants added to `sbr_pkg`, which no type uses. |
 | `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, two at a time. The run times of the routed units in `syn/README.rst` section 5.3 add up to 1,018 minutes, about 17 hours one after another, before `sbr_agg_buffer`. |
-| Stages across unit boundaries | Sixty register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,817.1 ps before wires, the copy handshake from the reliability unit through the builder and egress back to the reliability unit. Each is listed with its figure in `syn/README.rst` section 5.2. |
-| Units above 40,000 cells at the smallest build | `sbr_cmd_engine` (57,977 cells), `sbr_reliability` (42,632) and `sbr_agg_buffer` (41,328) stay above the layout size of 40,000 cells at the smallest build. The first two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
+| Stages across unit boundaries | Fifty-four register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,415.9 ps before wires, from the builder's `res_backlog` through the egress grant and the builder's read start to egress. Twenty-nine of the listed figures, among them every stage through `sbr_op_issue` that touches a changed unit and the eight that start at `init_done`, were not recomputed on this release. Each is listed with its figure and its revision in `syn/README.rst` section 5.2. |
+| Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,632, counted before its copy hand-over changed) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
+| Buffer banks that span several macros | At the `middle` and `narrow` builds a bank is deeper than one macro, and the RAM wrapper's enable decode and read select sit between the bank flops and the macro pins. The default, `layout` and smallest builds map each bank onto one macro in depth, where every macro pin meets a flop through wires alone. |
+| Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
+| Lane stage at full size | The longest stage of the full-size `make synth` on revision 8304fce is 1,671.9 ps, against the 1,500 ps set for it: a lane-control copy, shared by two lanes, through the forward select to adder stage 1. The control still passes four buffer pairs (about 380 ps), and ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps. `sbr_accum_lanes` synthesized alone at full size on the same revision has 1,448.3 ps. The stage leaves 928.1 ps of slack before wires. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
-| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (poison racing headers, an abort walk racing expiries). Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. |
+| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Later work | FP8 inputs, the reproducible child-order mode, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
