@@ -383,6 +383,17 @@ class RegisterAgent(uvm_component):
 # Scoreboard
 # ----------------------------------------------------------------------------
 
+class RawEgress(uvm_subscriber):
+    """Every packet seen on m_axis, whether or not the model expected it."""
+
+    def build_phase(self):
+        self.packets = []
+
+    def write(self, item):
+        if item[0] == "egress":
+            self.packets.append(item[2])
+
+
 class Scoreboard(uvm_subscriber):
     """Feeds the model in cycle order and compares every egress packet with it."""
 

@@ -8,12 +8,11 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
-from pyuvm import uvm_subscriber
 
 from sbr_model import arith, regs
 from sbr_model.packet import Header
 from tb.base import ROOT, SbrTest
-from tb.bench import TestFailure, cycle_now
+from tb.bench import RawEgress, TestFailure, cycle_now
 from tb.traffic import Job, int_sum, ints
 
 INT32 = arith.DT_INT32
@@ -40,17 +39,6 @@ def kind_of(packet):
     if h.result:
         return "copy" if h.retransmit else "down"
     return "resend" if h.retransmit else "up"
-
-
-class RawEgress(uvm_subscriber):
-    """Every packet seen on m_axis, whether or not the model expected it."""
-
-    def build_phase(self):
-        self.packets = []
-
-    def write(self, item):
-        if item[0] == "egress":
-            self.packets.append(item[2])
 
 
 class ReviewTest(SbrTest):

@@ -5,11 +5,10 @@
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
-from pyuvm import uvm_subscriber
 
 from sbr_model import arith, regs
 from tb.base import SEED, SbrTest
-from tb.bench import TestFailure, cycle_now
+from tb.bench import RawEgress, TestFailure, cycle_now
 from tb.traffic import int_sum, ints, make_payload
 
 INT32 = arith.DT_INT32
@@ -21,15 +20,6 @@ STARTED = []
 
 def inject_word(lane, bit_a, bit_b):
     return 1 | 2 | ((bit_a & 0x3F) << 2) | ((bit_b & 0x3F) << 8) | ((lane & 0x3F) << 14)
-
-
-class RawEgress(uvm_subscriber):
-    def build_phase(self):
-        self.packets = []
-
-    def write(self, item):
-        if item[0] == "egress":
-            self.packets.append(item[2])
 
 
 class ScheduleTest(SbrTest):
