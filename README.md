@@ -159,9 +159,9 @@ equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
 in `dv/mutants/waivers.tsv`. M20 left the table when its line went with the
 accumulator's flag register, and M33 was drawn in its place.
 
-`.ci/run` passed on a clean clone of revision 079c47b, whose RTL and tests
+`.ci/run` passed on a clean clone of revision b338e59, whose RTL and tests
 are those of this release, with an empty HOME on eight cores (`nproc` gives
-8) in 14.5 minutes, while a full-size synthesis shared the machine.
+8) in 14 minutes.
 `make test` under coverage took 9 minutes of it, `make formal` about 2 and
 `make mutants` under 4. It has not been timed on two cores on this release;
 on revision d21cc35 it passed on two cores (`taskset -c 0,1`) in 76 minutes.
