@@ -106,7 +106,7 @@ module sbr_lane
 
   logic [Stages-1:0] valid_pipe;
   logic [Stages-1:0] poison_pipe;
-  logic [Stages-1:0] adder_pipe;
+  logic [Stages-2:0] adder_pipe;
   logic [Copies-1:0] adder_select;
   logic [      31:0] side_pipe    [Stages];
 
@@ -126,7 +126,7 @@ module sbr_lane
     if (in_valid) begin
       adder_pipe[0] <= use_adder;
     end
-    for (int i = 1; i < Stages; i++) begin
+    for (int i = 1; i < Stages - 1; i++) begin
       if (valid_pipe[i-1]) begin
         adder_pipe[i] <= adder_pipe[i-1];
       end
@@ -155,7 +155,8 @@ module sbr_lane
   // The type select follows the stage 4 registers, so a forwarded result
   // reaches the next stage 1 through one extra 2:1 mux. Its select is held in
   // one copy per byte, because a single flop driving all 32 bits is too slow
-  // for the forwarding loop.
+  // for the forwarding loop. These copies are the stage 4 type select, so the
+  // adder_pipe chain ends at stage 3.
   assign out_valid  = valid_pipe[Stages-1];
   assign poison_out = poison_pipe[Stages-1];
 
@@ -186,11 +187,15 @@ module sbr_lane
 
   a_adder_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adder_valid |-> out_valid && adder_pipe[Stages-1]);
+      adder_valid |-> out_valid && adder_select[0]);
+
+  a_adder_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && adder_select[0] |-> adder_valid);
 
   a_select_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> adder_select == {Copies{adder_pipe[Stages-1]}});
+      out_valid |-> adder_select == {Copies{adder_select[0]}});
 
   a_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(result));
