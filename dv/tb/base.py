@@ -239,6 +239,12 @@ class SbrTest(uvm_test):
                               f"{regs.DROP_NAMES[outcome.reason]}, test expects "
                               f"{regs.DROP_NAMES[reason]}")
 
+    async def expect_free(self, count, when):
+        """FREE_SLOTS must read `count`; `when` names the moment in the failure."""
+        free = await self.csr.read32(regs.FREE_SLOTS) & 0x7FF
+        if free != count:
+            raise TestFailure(f"FREE_SLOTS {free} {when}, expected {count}")
+
     async def run_jobs(self, jobs, limit):
         for job in jobs:
             self.traffic.add(job)

@@ -102,11 +102,6 @@ class ReviewTest(SbrTest):
 
     # ------------------------------------------------------------- registers
 
-    async def expect_free(self, count, when):
-        free = await self.csr.read32(regs.FREE_SLOTS) & 0x7FF
-        if free != count:
-            raise TestFailure(f"FREE_SLOTS {free} {when}, expected {count}")
-
     async def fill_pool(self, keep):
         """Filler groups own every slot but `keep`; their chunks wait for a second child."""
         cfg = self.config

@@ -58,11 +58,6 @@ class ScheduleTest(SbrTest):
                                   f"{regs.STATUS_NAMES.get(status, status)}")
         await self.cycles(8)
 
-    async def expect_free(self, count, when):
-        free = await self.csr.read32(regs.FREE_SLOTS) & 0x7FF
-        if free != count:
-            raise TestFailure(f"FREE_SLOTS {free} {when}, expected {count}")
-
     async def hold_pool(self, keep):
         """Filler groups own every slot but `keep`, each chunk waiting for its second child."""
         cfg = self.config
