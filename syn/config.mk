@@ -58,7 +58,8 @@ export MACRO_PLACE_HALO = 2 2
 # only gaps are the halos, which hold no rows, so buffers on the nets that cross
 # them cannot be legalized. Its macros are placed in columns with channels.
 ifeq ($(DESIGN_NAME),sbr_agg_buffer)
-  export MACRO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/macros_agg_buffer.tcl
+  export MACRO_PLACEMENT_TCL  ?= $(SBR_ROOT)/syn/macros_agg_buffer.tcl
+  export PRE_IO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/pins_agg_buffer.tcl
 endif
 
 # ============================================================================
