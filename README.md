@@ -159,41 +159,56 @@ equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
 in `dv/mutants/waivers.tsv`. M20 left the table when its line went with the
 accumulator's flag register, and M33 was drawn in its place.
 
-`.ci/run` passed on a clean clone of revision b338e59, whose RTL and tests
-are those of this release, with an empty HOME on eight cores (`nproc` gives
-8) in 14 minutes.
-`make test` under coverage took 9 minutes of it, `make formal` about 2 and
-`make mutants` under 4. It has not been timed on two cores on this release;
-on revision d21cc35 it passed on two cores (`taskset -c 0,1`) in 76 minutes.
+`.ci/run` passed on a clean clone of revision 7299807, whose RTL and tests
+are those of this release, with an empty HOME on two cores
+(`taskset -c 0,1`, `nproc` gives 2) in 82 minutes (4,919 s), while the other
+six cores ran layouts and synthesis. `make test` under coverage took 44
+minutes of it and `make mutants` 31. On eight cores it took 14 minutes on
+revision b338e59, whose RTL differs from this release only in one lane's
+type-select flop; it has not been timed on eight cores on this release.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
-`make synth` at full size passed on the RTL of this release (revision
-8304fce) with 928.1 ps of worst setup slack at the slow corner, and every path
-group has at least 928.1 ps (800,250 cells and macros before buffering). The
-worst register-to-register stage, 1,671.9 ps, runs from a lane-control copy to
-the first adder stage of one of its two lanes (known issues).
-Every unit changed in this release was synthesized alone at 128 slots and 128
-groups (`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`), and each one's worst
-stage is at most 1,388.1 ps (`syn/README.rst` section 5.2). The buffer alone
-has no path from a port to a macro pin or from a macro pin to a port.
-`syn/pnr.sh`, unit by unit as `make pnr` runs it, routed `sbr_op_issue`,
-`sbr_group_table`, `sbr_tracker`, `sbr_egress_sched`, `sbr_event_queue`,
-`sbr_counters`, `sbr_regs` and, at the smallest build, `sbr_slot_alloc` and
-`sbr_cmd_engine` on RTL that is unchanged in this release apart from package
-constants they do not read, with no router violation or unrouted net and
-positive setup and hold slack at both corners. `sbr_ingress`,
-`sbr_accum_ctrl`, `sbr_lane`, `sbr_result_builder` and `sbr_reliability`
-were routed clean on earlier revisions and have not been laid out again, and
-`sbr_agg_buffer` has not been laid out since its macro pins were given flops
-(known issues). `make gate` synthesized the smallest build (464,223 cells) on
-revision d21cc35, took it out of reset from unknown state with every control
-output known, and passed the main-path test; it has not been run on this
-release.
+The release RTL is that of revision 1d8e059. `make synth` at full size passed
+on it with 953.6 ps of worst setup slack at the slow corner, and every path
+group has at least 953.6 ps (803,354 cells and macros before buffering). The
+worst register-to-register stage, 1,646.4 ps, runs from a lane's select copy
+to its own first adder stage (known issues). Every unit changed in the
+release before this one was synthesized alone at 128 slots and 128 groups
+(`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`), and each one's worst stage is
+at most 1,388.1 ps (`syn/README.rst` section 5.2). The buffer alone has no
+path from a port to a macro pin or from a macro pin to a port. `make gate`
+synthesized the smallest build of the release RTL (468,196 cells), took it out
+of reset from unknown state with every control output known, and passed the
+main-path test.
 
-This release is not named 1.0. The aggregation buffer has not been laid out
-with its macro-pin flops, the units changed in this release have not been laid
-out again, and the gate-level run and two-core CI have not been repeated on
-it.
+`make pnr` has not been run as one target. Each unit was laid out by
+`syn/pnr.sh`, unit by unit as the target runs it, on the revision listed below.
+A unit laid out on an earlier revision elaborates to the same RTLIL there as
+on the release RTL (`syn/same_rtl.sh`), because its files differ only by
+constants added to `sbr_pkg` or not at all. A routed unit has no router
+violation or unrouted net and positive setup and hold slack at both corners.
+
+| Unit | Build | Revision | Result |
+|---|---|---|---|
+| `sbr_lane` | 128 slots, 128 groups | 1d8e059 | routed |
+| `sbr_accum_ctrl` | 128 slots, 128 groups | 5fc5971 | routed |
+| `sbr_tracker` | 128 slots, 128 groups | b313a2b | routed |
+| `sbr_egress_sched` | 128 slots, 128 groups | c8ab0e6 | routed |
+| `sbr_op_issue` | 128 slots, 128 groups | a0ad0a3 | routed |
+| `sbr_group_table` | 128 slots, 128 groups | 45b7914 | routed |
+| `sbr_regs` | 128 slots, 128 groups | 80867b8 | routed |
+| `sbr_counters` | 128 slots, 128 groups | ade16a5 | routed |
+| `sbr_event_queue` | 128 slots, 128 groups | ade16a5 | routed |
+| `sbr_slot_alloc` | smallest | ade16a5 | routed |
+| `sbr_cmd_engine` | smallest | d4fdd23 | routed |
+| `sbr_result_builder` | smallest | 1d8e059 | detailed routing not finished |
+| `sbr_reliability` | smallest | 1d8e059 | detailed routing stopped when the machine ran out of memory beside another layout, not run again |
+| `sbr_ingress` | 128 slots, 128 groups | 1d8e059 | stopped in clock tree synthesis on hold, once (known issues) |
+| `sbr_agg_buffer` | smallest | 5fc5971, ee88752 | stopped in clock tree synthesis on hold, twice (known issues) |
+
+This release is not named 1.0. The aggregation buffer misses hold in layout
+after two attempts, and `sbr_ingress`, `sbr_reliability` and
+`sbr_result_builder` have no routed layout of the release RTL.
 
 ## Known issues
 
@@ -202,14 +217,14 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Aggregation buffer layout | `sbr_agg_buffer` has not been laid out since every macro pin was given a flop. Its last layout (revision 069dee0, smallest build, the macro stacks of `syn/macros_agg_buffer.tcl`) stopped in clock tree synthesis with -305.5 ps of setup slack at WC from the macro read data through the decoders to the ports and -215.5 ps of hold slack at the macro write data, because every port met a macro pin through logic and the clock tree reaches the macros about 750 ps after the ports. On this release no port reaches a macro pin and no macro output reaches a port through logic (`syn/README.rst` section 5.2), which removes that cause, but whether the unit closes is not known until it is laid out. The two attempts before that one, with the flow's macro placer, failed in detailed placement. |
-| Changed units not laid out again | `sbr_ingress`, `sbr_accum_ctrl`, `sbr_lane`, `sbr_result_builder` and `sbr_reliability` changed in this release (input stage, seven-cycle loop, kept lane flops, registered copy handshake) and have not been laid out on its RTL. Their layout rows in `syn/README.rst` section 5.3 are for earlier revisions. The other units' RTL is unchanged apart from constants added to `sbr_pkg`, which no type uses. |
-| `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, two at a time. The run times of the routed units in `syn/README.rst` section 5.3 add up to 1,018 minutes, about 17 hours one after another, before `sbr_agg_buffer`. |
+| Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build) stopped in clock tree synthesis on hold, with no setup violation. The tree to the unit's 7,671 flops across its 404 um die is 10 to 11 buffers deep, so at WC the clock reaches an input flop up to about 974 ps after the port clock, while the port budget of `syn/README.rst` section 3 lets an input change 390 ps after it. With the pin placer's clock pin near a corner (revision 5fc5971), 8,208 endpoints started at -551.3 ps and repair stopped at -496.5 ps (TNS -97.5 ns) when its 19,972 hold buffers reached the flow's buffer limit (RSZ-0060). With the clock pin at the middle of the left edge (`syn/pins_agg_buffer.tcl`, revision ee88752), 8,695 endpoints started at -365.5 ps and repair stopped at -145.6 ps (TNS -45.4 ns) after 19,976 buffers, which is the best figure. In `sbr_top` these inputs are launched by flops on the same clock tree, so the gap comes from laying the unit out alone against fixed port budgets. Closing it needs a hold budget that follows the unit's own clock latency, or a layout of the buffer together with the flops that drive it, and either one changes the port budgets that every unit is laid out with. |
+| Changed units without a layout of the release RTL | `sbr_ingress` and `sbr_reliability` changed in the release before this one and have no routed layout of the release RTL; their rows in `syn/README.rst` section 5.3 are for earlier revisions. `syn/pnr.sh sbr_ingress` on revision 1d8e059 stopped in clock tree synthesis on hold at the payload RAM's write data pins. The clock of its 23 macros arrives about 105 ps after that of the write register at WC, and the macros need 50 ps of hold, so 1,427 endpoints started at -49.3 ps at WC and -106.8 ps at BC. Repair stopped at -9.5 ps (TNS -569.4 ps) when its 4,646 hold buffers reached the flow's buffer limit (RSZ-0060). Its last routed layout, on revision ade16a5, had 89.4 ps of hold at WC. Clock trees built on the same placement with tighter or looser macro clusters, or with level balancing, gave -95.0, -137.5 and -49.3 ps at WC, so none of them was taken into a second layout. `syn/pnr.sh sbr_reliability` on 1d8e059 passed clock tree synthesis and global routing, and its detailed routing was killed when the machine ran out of memory beside the builder's. |
+| `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, at most two at a time, and each unit's revision is listed in the table above and in `syn/README.rst` section 5.3. The reports of units laid out before this release are not kept, so `syn/pnr_report.sh` can read only the units laid out on it. |
 | Stages across unit boundaries | Fifty-four register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,415.9 ps before wires, from the builder's `res_backlog` through the egress grant and the builder's read start to egress. Twenty-nine of the listed figures, among them every stage through `sbr_op_issue` that touches a changed unit and the eight that start at `init_done`, were not recomputed on this release. Each is listed with its figure and its revision in `syn/README.rst` section 5.2. |
 | Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,632, counted before its copy hand-over changed) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
 | Buffer banks that span several macros | At the `middle` and `narrow` builds a bank is deeper than one macro, and the RAM wrapper's enable decode and read select sit between the bank flops and the macro pins. The default, `layout` and smallest builds map each bank onto one macro in depth, where every macro pin meets a flop through wires alone. |
 | Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
-| Lane stage at full size | The longest stage of the full-size `make synth` on revision 8304fce is 1,671.9 ps, against the 1,500 ps set for it: a lane-control copy, shared by two lanes, through the forward select to adder stage 1. The control still passes four buffer pairs (about 380 ps), and ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps. `sbr_accum_lanes` synthesized alone at full size on the same revision has 1,448.3 ps. The stage leaves 928.1 ps of slack before wires. |
+| Lane stage at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
