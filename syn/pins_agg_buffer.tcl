@@ -2,7 +2,7 @@
 # pins_agg_buffer.tcl : aggregation buffer clock pin at mid edge
 # ============================================================================
 
-# The clock tree of the 148 macros is rooted near the die centre. Left to the
+# The buffer's clock tree is rooted near the die centre. Left to the
 # pin placer, clk lands near a corner and the wire to the root adds about
 # 200 ps to every sink's latency, which the port hold budget does not cover.
 set block [ord::get_db_block]
