@@ -201,14 +201,14 @@ violation or unrouted net and positive setup and hold slack at both corners.
 | `sbr_event_queue` | 128 slots, 128 groups | ade16a5 | routed |
 | `sbr_slot_alloc` | smallest | ade16a5 | routed |
 | `sbr_cmd_engine` | smallest | d4fdd23 | routed |
-| `sbr_result_builder` | smallest | 1d8e059 | detailed routing not finished |
+| `sbr_result_builder` | smallest | 1d8e059 | routed |
 | `sbr_reliability` | smallest | 1d8e059 | detailed routing stopped when the machine ran out of memory beside another layout, not run again |
 | `sbr_ingress` | 128 slots, 128 groups | 1d8e059 | stopped in clock tree synthesis on hold, once (known issues) |
 | `sbr_agg_buffer` | smallest | 5fc5971, ee88752 | stopped in clock tree synthesis on hold, twice (known issues) |
 
 This release is not named 1.0. The aggregation buffer misses hold in layout
-after two attempts, and `sbr_ingress`, `sbr_reliability` and
-`sbr_result_builder` have no routed layout of the release RTL.
+after two attempts, and `sbr_ingress` and `sbr_reliability` have no routed
+layout of the release RTL.
 
 ## Known issues
 
