@@ -51,14 +51,15 @@ elaborate() {
   sed '/^ *attribute \\src /d' "$out.src.il" > "$out.il"
 }
 
+head=$(git -C "$root" rev-parse --short=7 HEAD)
 git -C "$root" worktree add --detach "$work/old" "$revision" > /dev/null 2>&1
-git -C "$root" worktree add --detach "$work/new" HEAD > /dev/null 2>&1
+git -C "$root" worktree add --detach "$work/new" "$head" > /dev/null 2>&1
 elaborate "$work/old" "$work/old.rtl"
 elaborate "$work/new" "$work/new.rtl"
 
 if cmp -s "$work/old.rtl.il" "$work/new.rtl.il"; then
-  echo "same_rtl: $unit identical at $revision and $(git -C "$root" rev-parse --short=7 HEAD)"
+  echo "same_rtl: $unit identical at $revision and $head"
 else
-  echo "same_rtl: $unit differs between $revision and $(git -C "$root" rev-parse --short=7 HEAD)"
+  echo "same_rtl: $unit differs between $revision and $head"
   exit 1
 fi
