@@ -62,6 +62,13 @@ ifeq ($(DESIGN_NAME),sbr_agg_buffer)
   export PRE_IO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/pins_agg_buffer.tcl
 endif
 
+# The macro placer rings the die edge with the ingress payload RAM's macros,
+# and their clock then arrives after that of the write register that drives
+# them. They are placed in one block at the centre.
+ifeq ($(DESIGN_NAME),sbr_ingress)
+  export MACRO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/macros_ingress.tcl
+endif
+
 # ============================================================================
 # Corners
 # ============================================================================
