@@ -2,9 +2,10 @@
 # macros_agg_buffer.tcl : aggregation buffer macro columns
 # ============================================================================
 
+source [file join [file dirname [info script]] macro_stacks.tcl]
+
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
-set core  [$block getCoreArea]
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
@@ -14,7 +15,6 @@ lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 set macros  [dict create]
 set found   0
-set placed  0
 set banks   0
 set columns 0
 set width   0
@@ -55,10 +55,7 @@ set groups    [expr { ($stacks + 1) / 2 }]
 set gap_x     [expr { 2 * $halo_x }]
 set gap_y     [expr { 2 * $halo_y }]
 
-set core_lx [expr { [$core xMin] / double($dbu) }]
-set core_ly [expr { [$core yMin] / double($dbu) }]
-set core_w  [expr { [$core dx] / double($dbu) }]
-set core_h  [expr { [$core dy] / double($dbu) }]
+lassign [sbr_core_um] core_lx core_ly core_w core_h
 
 set stack_h   [expr { $per_stack * $height + ($per_stack - 1) * $gap_y }]
 set macro_w   [expr { $stacks * $width + ($stacks / 2) * $gap_x }]
@@ -78,12 +75,10 @@ utl::info FLW 901 [format "Aggregation buffer: %d stacks of %d macros, channels 
 # Placement
 # ============================================================================
 
-set x [expr { $core_lx + $channel_w }]
+# Each stack holds two adjacent columns, bank by bank
+set stack_list [list]
 for { set stack 0 } { $stack < $stacks } { incr stack } {
-  set right  [expr { $stack % 2 }]
-  set orient [expr { $right ? "MY" : "R0" }]
-  set y      [expr { $core_ly + $margin_y }]
-
+  set names [list]
   for { set part 0 } { $part < 2 } { incr part } {
     set column [expr { 2 * $stack + $part }]
     if { $column >= $columns } {
@@ -93,19 +88,14 @@ for { set stack 0 } { $stack < $stacks } { incr stack } {
       if { ![dict exists $macros $column $bank] } {
         error "macros_agg_buffer: no macro for column $column bank $bank"
       }
-      place_macro -macro_name [dict get $macros $column $bank] \
-        -location [list $x $y] -orientation $orient
-      incr placed
-      set y [expr { $y + $height + $gap_y }]
+      lappend names [dict get $macros $column $bank]
     }
   }
-
-  if { $right || $stack == $stacks - 1 } {
-    set x [expr { $x + $width + $channel_w }]
-  } else {
-    set x [expr { $x + $width + $gap_x }]
-  }
+  lappend stack_list $names
 }
+
+set placed [sbr_place_stacks $stack_list [expr { $core_lx + $channel_w }] \
+  [expr { $core_ly + $margin_y }] $width $height $gap_x $gap_y $channel_w]
 
 # ============================================================================
 # Check

@@ -7,9 +7,10 @@
 # whole die, so their clock arrives after that of the write register that
 # drives their write data, by more than hold repair can make up. Here they
 # sit in stacks of four at the centre of the core, near the root of the tree.
+source [file join [file dirname [info script]] macro_stacks.tcl]
+
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
-set core  [$block getCoreArea]
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
@@ -51,10 +52,7 @@ set pair_w  [expr { 2 * $width + 2 * $halo_x }]
 set block_w [expr { $pairs * $pair_w + ($pairs - 1) * $channel }]
 set block_h [expr { $per_stack * $height + ($per_stack - 1) * 2 * $halo_y }]
 
-set core_lx [expr { [$core xMin] / double($dbu) }]
-set core_ly [expr { [$core yMin] / double($dbu) }]
-set core_w  [expr { [$core dx] / double($dbu) }]
-set core_h  [expr { [$core dy] / double($dbu) }]
+lassign [sbr_core_um] core_lx core_ly core_w core_h
 
 set margin_x [expr { ($core_w - $block_w) / 2 }]
 set margin_y [expr { ($core_h - $block_h) / 2 }]
@@ -70,28 +68,18 @@ utl::info FLW 902 [format "Ingress payload RAM: %d stacks of %d macros in %.1f x
 # Placement
 # ============================================================================
 
-set x [expr { $core_lx + $margin_x }]
+set stack_list [list]
 for { set stack 0 } { $stack < $stacks } { incr stack } {
-  set right  [expr { $stack % 2 }]
-  set orient [expr { $right ? "MY" : "R0" }]
-  set y      [expr { $core_ly + $margin_y }]
-
-  for { set part 0 } { $part < $per_stack } { incr part } {
-    set column [expr { $stack * $per_stack + $part }]
-    if { $column >= $count } {
-      break
-    }
+  set names [list]
+  for { set column [expr { $stack * $per_stack }] } \
+    { $column < min($count, ($stack + 1) * $per_stack) } { incr column } {
     if { ![dict exists $columns $column] } {
       error "macros_ingress: no macro for column $column"
     }
-    place_macro -macro_name [dict get $columns $column] \
-      -location [list $x $y] -orientation $orient
-    set y [expr { $y + $height + 2 * $halo_y }]
+    lappend names [dict get $columns $column]
   }
-
-  if { $right } {
-    set x [expr { $x + $width + $channel }]
-  } else {
-    set x [expr { $x + $width + 2 * $halo_x }]
-  }
+  lappend stack_list $names
 }
+
+sbr_place_stacks $stack_list [expr { $core_lx + $margin_x }] [expr { $core_ly + $margin_y }] \
+  $width $height [expr { 2 * $halo_x }] [expr { 2 * $halo_y }] $channel
