@@ -165,7 +165,9 @@ are those of this release, with an empty HOME on two cores
 six cores ran layouts and synthesis. `make test` under coverage took 44
 minutes of it and `make mutants` 31. On eight cores it took 14 minutes on
 revision b338e59, whose RTL differs from this release only in one lane's
-type-select flop; it has not been timed on eight cores on this release.
+type-select flop, and the CI run of revision 1dff367, whose RTL and tests are
+those of this release, passed in 24 minutes (1,425 s) on the same eight-core
+machine.
 
 Synthesis, layout and the gate-level run are described in `syn/README.rst`.
 The release RTL is that of revision 1d8e059. `make synth` at full size passed
@@ -185,8 +187,11 @@ main-path test.
 `syn/pnr.sh`, unit by unit as the target runs it, on the revision listed below.
 A unit laid out on an earlier revision elaborates to the same RTLIL there as
 on the release RTL (`syn/same_rtl.sh`), because its files differ only by
-constants added to `sbr_pkg` or not at all. A routed unit has no router
-violation or unrouted net and positive setup and hold slack at both corners.
+constants added to `sbr_pkg` or not at all. `sbr_ingress` was laid out on
+revision d639ec8, which has the release's `rtl/` files and places the payload
+RAM's macros by a script of its own (`syn/macros_ingress.tcl`). A routed unit
+has no router violation or unrouted net and positive setup and hold slack at
+both corners.
 
 | Unit | Build | Revision | Result |
 |---|---|---|---|
@@ -202,13 +207,13 @@ violation or unrouted net and positive setup and hold slack at both corners.
 | `sbr_slot_alloc` | smallest | ade16a5 | routed |
 | `sbr_cmd_engine` | smallest | d4fdd23 | routed |
 | `sbr_result_builder` | smallest | 1d8e059 | routed |
-| `sbr_reliability` | smallest | 1d8e059 | detailed routing stopped when the machine ran out of memory beside another layout, not run again |
-| `sbr_ingress` | 128 slots, 128 groups | 1d8e059 | stopped in clock tree synthesis on hold, once (known issues) |
+| `sbr_reliability` | smallest | 1d8e059 | routed |
+| `sbr_ingress` | 128 slots, 128 groups | d639ec8 | routed |
 | `sbr_agg_buffer` | smallest | 5fc5971, ee88752 | stopped in clock tree synthesis on hold, twice (known issues) |
 
-This release is not named 1.0. The aggregation buffer misses hold in layout
-after two attempts, and `sbr_ingress` and `sbr_reliability` have no routed
-layout of the release RTL.
+This release is not named 1.0, because the aggregation buffer misses hold in
+layout after two attempts (known issues). Every other unit is routed on the
+release RTL or on a revision that elaborates to it.
 
 ## Known issues
 
@@ -218,10 +223,9 @@ review or a feature not built, with its reason.
 | Item | Reason |
 |---|---|
 | Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build) stopped in clock tree synthesis on hold, with no setup violation. The tree to the unit's 7,671 flops across its 404 um die is 10 to 11 buffers deep, so at WC the clock reaches an input flop up to about 974 ps after the port clock, while the port budget of `syn/README.rst` section 3 lets an input change 390 ps after it. With the pin placer's clock pin near a corner (revision 5fc5971), 8,208 endpoints started at -551.3 ps and repair stopped at -496.5 ps (TNS -97.5 ns) when its 19,972 hold buffers reached the flow's buffer limit (RSZ-0060). With the clock pin at the middle of the left edge (`syn/pins_agg_buffer.tcl`, revision ee88752), 8,695 endpoints started at -365.5 ps and repair stopped at -145.6 ps (TNS -45.4 ns) after 19,976 buffers, which is the best figure. In `sbr_top` these inputs are launched by flops on the same clock tree, so the gap comes from laying the unit out alone against fixed port budgets. Closing it needs a hold budget that follows the unit's own clock latency, or a layout of the buffer together with the flops that drive it, and either one changes the port budgets that every unit is laid out with. |
-| Changed units without a layout of the release RTL | `sbr_ingress` and `sbr_reliability` changed in the release before this one and have no routed layout of the release RTL; their rows in `syn/README.rst` section 5.3 are for earlier revisions. `syn/pnr.sh sbr_ingress` on revision 1d8e059 stopped in clock tree synthesis on hold at the payload RAM's write data pins. The clock of its 23 macros arrives about 105 ps after that of the write register at WC, and the macros need 50 ps of hold, so 1,427 endpoints started at -49.3 ps at WC and -106.8 ps at BC. Repair stopped at -9.5 ps (TNS -569.4 ps) when its 4,646 hold buffers reached the flow's buffer limit (RSZ-0060). Its last routed layout, on revision ade16a5, had 89.4 ps of hold at WC. Clock trees built on the same placement with tighter or looser macro clusters, or with level balancing, gave -95.0, -137.5 and -49.3 ps at WC, so none of them was taken into a second layout. `syn/pnr.sh sbr_reliability` on 1d8e059 passed clock tree synthesis and global routing, and its detailed routing was killed when the machine ran out of memory beside the builder's. |
 | `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, at most two at a time, and each unit's revision is listed in the table above and in `syn/README.rst` section 5.3. The reports of units laid out before this release are not kept, so `syn/pnr_report.sh` can read only the units laid out on it. |
 | Stages across unit boundaries | Fifty-four register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,415.9 ps before wires, from the builder's `res_backlog` through the egress grant and the builder's read start to egress. Twenty-nine of the listed figures, among them every stage through `sbr_op_issue` that touches a changed unit and the eight that start at `init_done`, were not recomputed on this release. Each is listed with its figure and its revision in `syn/README.rst` section 5.2. |
-| Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,632, counted before its copy hand-over changed) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
+| Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,872 in its layout of the release RTL) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
 | Buffer banks that span several macros | At the `middle` and `narrow` builds a bank is deeper than one macro, and the RAM wrapper's enable decode and read select sit between the bank flops and the macro pins. The default, `layout` and smallest builds map each bank onto one macro in depth, where every macro pin meets a flop through wires alone. |
 | Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
 | Lane stage at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. |
