@@ -159,11 +159,13 @@ equivalent by eqy (`dv/mutants/equiv.sh`), and M08 is waived with the reason
 in `dv/mutants/waivers.tsv`. M20 left the table when its line went with the
 accumulator's flag register, and M33 was drawn in its place.
 
-`.ci/run` passed on a clean clone of revision 7299807, whose RTL and tests
+`.ci/run` passed on a clean clone of revision 09b66ad, whose RTL and tests
 are those of this release, with an empty HOME on two cores
-(`taskset -c 0,1`, `nproc` gives 2) in 82 minutes (4,919 s), while the other
-six cores ran layouts and synthesis. `make test` under coverage took 44
-minutes of it and `make mutants` 31. On eight cores it took 14 minutes on
+(`taskset -c 6,7`, `nproc` gives 2) in 56 minutes (3,386 s), while a layout's
+detailed routing ran on four of the other cores. `make test` under coverage
+took 31 minutes of it and `make mutants` 21. An earlier two-core run, on
+revision 7299807 while the other six cores ran layouts and synthesis, took 82
+minutes. On eight cores it took 14 minutes on
 revision b338e59, whose RTL differs from this release only in one lane's
 type-select flop, and the CI run of revision 1dff367, whose RTL and tests are
 those of this release, passed in 24 minutes (1,425 s) on the same eight-core
