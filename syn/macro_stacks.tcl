@@ -1,5 +1,5 @@
 # ============================================================================
-# macro_stacks.tcl : core geometry and macro stacks for the macro placement
+# macro_stacks.tcl : macro list, core geometry and macro stacks for the macro placement
 # scripts
 # ============================================================================
 
@@ -10,6 +10,25 @@ proc sbr_core_um {} {
   set core  [$block getCoreArea]
   return [list [expr { [$core xMin] / $dbu }] [expr { [$core yMin] / $dbu }] \
     [expr { [$core dx] / $dbu }] [expr { [$core dy] / $dbu }]]
+}
+
+# Macro instances of the block: their names, and the largest macro width and
+# height in microns
+proc sbr_block_macros {} {
+  set block  [ord::get_db_block]
+  set dbu    [expr { double([$block getDbUnitsPerMicron]) }]
+  set names  [list]
+  set width  0
+  set height 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [$master isBlock] } {
+      lappend names [$inst getName]
+      set width  [expr { max($width, [$master getWidth] / $dbu) }]
+      set height [expr { max($height, [$master getHeight] / $dbu) }]
+    }
+  }
+  return [list $names $width $height]
 }
 
 # Places stacks of macros from x to the right, each from y upwards. A stack is

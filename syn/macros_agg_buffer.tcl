@@ -4,9 +4,6 @@
 
 source [file join [file dirname [info script]] macro_stacks.tcl]
 
-set block [ord::get_db_block]
-set dbu   [$block getDbUnitsPerMicron]
-
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # ============================================================================
@@ -14,27 +11,17 @@ lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 # ============================================================================
 
 set macros  [dict create]
-set found   0
 set banks   0
 set columns 0
-set width   0
-set height  0
+lassign [sbr_block_macros] macro_names width height
 
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if { ![$master isBlock] } {
-    continue
-  }
-  set name [$inst getName]
+foreach name $macro_names {
   if { ![regexp {^g_bank\\?\[([0-9]+)\\?\]\..*g_column\\?\[([0-9]+)\\?\]} $name -> bank column] } {
     error "macros_agg_buffer: no bank and column in $name"
   }
   dict set macros $column $bank $name
-  incr found
   set banks   [expr { max($banks, $bank + 1) }]
   set columns [expr { max($columns, $column + 1) }]
-  set width   [expr { max($width, [$master getWidth] / double($dbu)) }]
-  set height  [expr { max($height, [$master getHeight] / double($dbu)) }]
 }
 
 if { $columns == 0 } {
@@ -102,6 +89,6 @@ set placed [sbr_place_stacks $stack_list [expr { $core_lx + $channel_w }] \
 # ============================================================================
 
 # Two macros with one bank and column would leave one of them to the placer
-if { $placed != $found } {
-  error "macros_agg_buffer: $placed of $found macros placed"
+if { $placed != [llength $macro_names] } {
+  error "macros_agg_buffer: $placed of [llength $macro_names] macros placed"
 }

@@ -9,9 +9,6 @@
 # sit in stacks of four at the centre of the core, near the root of the tree.
 source [file join [file dirname [info script]] macro_stacks.tcl]
 
-set block [ord::get_db_block]
-set dbu   [$block getDbUnitsPerMicron]
-
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # Macros per stack, and the width of the row channel in front of a pin edge
@@ -19,15 +16,9 @@ set per_stack 4
 set channel   14.0
 
 set columns [dict create]
-set width   0
-set height  0
+lassign [sbr_block_macros] macro_names width height
 
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if { ![$master isBlock] } {
-    continue
-  }
-  set name [$inst getName]
+foreach name $macro_names {
   if { ![regexp {g_column\\?\[([0-9]+)\\?\]} $name -> column] } {
     error "macros_ingress: no column in $name"
   }
@@ -35,8 +26,6 @@ foreach inst [$block getInsts] {
     error "macros_ingress: two macros for column $column"
   }
   dict set columns $column $name
-  set width  [expr { max($width, [$master getWidth] / double($dbu)) }]
-  set height [expr { max($height, [$master getHeight] / double($dbu)) }]
 }
 
 set count [dict size $columns]
