@@ -1,6 +1,6 @@
 # ============================================================================
-# macro_stacks.tcl : macro list, core geometry and macro stacks for the macro placement
-# scripts
+# macro_stacks.tcl : macro list, core geometry and macro stacks for the
+# macro placement scripts
 # ============================================================================
 
 # Core area in microns: lower left x, lower left y, width and height
