@@ -80,6 +80,21 @@ ifeq ($(DESIGN_NAME),sbr_agg_buffer)
   # 886 ps at WC, up to 180 ps after the flops that drive their write pins.
   # One tree over every sink keeps the macros among the flops.
   export CTS_ARGS               ?= -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
+  # The global route step repairs on parasitics of the global routes, where
+  # the tree's latencies have moved from the clock tree estimate, so the
+  # delays are measured again there, just before its repair
+  # (port_hold_grt.tcl).
+  export PRE_GLOBAL_ROUTE_TCL   ?= $(SBR_ROOT)/syn/port_hold_grt.tcl
+
+  # From the clock tree step to the routed design of the second layout, the
+  # latencies moved by up to 142 ps, the minimum input delay by 12 ps, and one
+  # endpoint repaired to the 20 ps margin after global routing ended at
+  # -30.0 ps at BC. The repair works to 50 ps here to cover that loss.
+  # Recovery and removal checks on the reset pins are hold repair endpoints
+  # of the flow (a four-flop block showed hold buffers inserted on its reset
+  # port path to the margin), so the margin covers the reset removal too.
+  export HOLD_SLACK_MARGIN       = 50
 endif
 
 # The macro placer rings the die edge with the ingress payload RAM's macros,

@@ -5,8 +5,9 @@
 # The rule and its reason are given in constraints.sdc. This file measures the
 # tree and sets the delays: constraints.sdc calls sbr_port_hold_apply when it
 # is read (ideal clocks, so the delay is zero), port_hold_cts.tcl calls it once
-# the clock tree is built, and pnr_check.tcl calls it on the routed design.
-# Any latency that cannot be read stops the caller with an error.
+# the clock tree is built, port_hold_grt.tcl on the globally routed design, and
+# pnr_check.tcl on the routed design. Any latency that cannot be read stops
+# the caller with an error.
 
 # Clock pin of the reference flop: SBR_HOLD_REF names a one-bit register of
 # the RTL, and Yosys names its flop after it with the flop type appended
@@ -89,4 +90,15 @@ proc sbr_port_hold_apply {} {
   set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
   set_input_delay -clock clk -min -add_delay -reference_pin $ref $delay $data_inputs
   return [list $rows $delay]
+}
+
+# Set the delays and print the latency rows and the delay to the step's log
+proc sbr_port_hold_log {} {
+  lassign [sbr_port_hold_apply] rows delay
+  foreach row $rows {
+    lassign $row corner reference early late early_pin late_pin
+    puts [format "port hold %s: reference %.3f ps, earliest sink %.3f ps (%s), latest sink %.3f ps (%s)" \
+      $corner $reference $early $early_pin $late $late_pin]
+  }
+  puts [format "port hold: minimum input delay %.3f ps from %s" $delay $::env(SBR_HOLD_REF)]
 }

@@ -12,13 +12,7 @@ source $::env(SBR_ROOT)/syn/port_hold.tcl
 
 set_propagated_clock [all_clocks]
 estimate_parasitics -placement
-lassign [sbr_port_hold_apply] rows delay
-foreach row $rows {
-  lassign $row corner reference early late early_pin late_pin
-  puts [format "port hold %s: reference %.3f ps, earliest sink %.3f ps (%s), latest sink %.3f ps (%s)" \
-    $corner $reference $early $early_pin $late $late_pin]
-}
-puts [format "port hold: minimum input delay %.3f ps from %s" $delay $::env(SBR_HOLD_REF)]
+sbr_port_hold_log
 
 repair_timing_helper
 
