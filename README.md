@@ -11,6 +11,17 @@ The block is synthesizable SystemVerilog with a cocotb 2.1 and pyuvm
 testbench. Its behaviour at the ports and registers is specified in
 `doc/interface.rst`.
 
+## Release 1.0
+
+Release 1.0 is the RTL of revision 1d8e059 with the tests of revision
+712bcb9. Its figures were measured on the revisions that each section below
+names: the `.ci/run` of 712bcb9 (and of 1dff367 on eight cores), `make model`
+on 712bcb9, `make synth` and `make gate` on 1d8e059, and each layout on the
+revision of its row. Every check of the release passes but one layout check:
+the aggregation buffer laid out alone misses hold at BC by 30.0 ps (revision
+e1dce0e) against the port budget of `syn/constraints.sdc` (known issues).
+Features added after 1.0 give their figures with their own revisions.
+
 ## Block diagram
 
 ```
@@ -119,7 +130,7 @@ the cores and memory allow (2 GB each) and runs one simulation per core;
 ## Measured results
 
 The figures below were measured by `make test`, run by `make coverage` in the
-`.ci/run` of revision 712bcb9, whose RTL and tests are those of this release,
+`.ci/run` of revision 712bcb9, whose RTL and tests are those of release 1.0,
 at the default build unless the row names another, with no egress
 backpressure. Each test prints its figure as a `FIGURE` line in its simulation
 log (`build/cov/<build>/runs/<module>/sim.log`, or `build/dv/...` without
@@ -212,11 +223,11 @@ setup and hold slack at both corners.
 | `sbr_result_builder` | smallest | 1d8e059 | routed |
 | `sbr_reliability` | smallest | 1d8e059 | routed |
 | `sbr_ingress` | 128 slots, 128 groups | d639ec8 | routed |
-| `sbr_agg_buffer` | smallest | 712bcb9, e1dce0e | stopped in clock tree synthesis on hold (712bcb9); routed with no router violation, but -30.0 ps of hold slack at BC (e1dce0e) (known issues) |
+| `sbr_agg_buffer` | smallest | 712bcb9, e1dce0e, 4cf8c25 | stopped in clock tree synthesis on hold (712bcb9); routed with no router violation, but -30.0 ps of hold slack at BC (e1dce0e); stopped after global routing, before detailed routing (4cf8c25) (known issues) |
 
-This release is not named 1.0, because the aggregation buffer has no routed
-layout that passes its checks after two attempts (known issues). Every other
-unit is routed on the release RTL or on a revision that elaborates to it.
+Every unit but the aggregation buffer is routed on the RTL of release 1.0
+or on a revision that elaborates to it. The buffer's best layout misses hold
+at BC by 30.0 ps (known issues).
 
 ## Known issues
 
@@ -225,7 +236,7 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build), with the minimum input delays taken from the unit's own clock tree (`syn/README.rst` section 3). The first, revision 712bcb9, stopped in clock tree synthesis: the flow's separate macro tree reached the macros up to 180 ps after the flops that drive their write pins, and hold repair stopped at -145.6 ps (TNS -54.0 ns) when its 19,976 buffers reached the flow's buffer limit (RSZ-0060). The second, revision e1dce0e, with one clock tree over macros and flops, routed with no router violation and no unrouted net and met setup at both corners and hold at WC (507.1 ps WC setup, 54.9 ps WC hold, 810.2 ps BC setup), but has -30.0 ps of hold slack at BC, which is the best figure. Sixteen endpoints miss at BC (TNS -66.7 ps): the reset removal of one read-flag flop (`rmw_rd_ded`) at -30.0 ps, and 15 write-data flops fed from the ports at -7.0 ps or less. Hold was repaired to a 20 ps margin with the delay measured after clock tree synthesis (-64.0 ps), and on the routed tree the delay is -76.0 ps and the latencies moved by up to 142 ps, so the repair margin did not cover the shift. Measuring the delay again before the repair after global routing, or a larger repair margin for this unit, is the next step; neither was tried, because two attempts were made. |
+| Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build), with the minimum input delays taken from the unit's own clock tree (`syn/README.rst` section 3). The first, revision 712bcb9, stopped in clock tree synthesis: the flow's separate macro tree reached the macros up to 180 ps after the flops that drive their write pins, and hold repair stopped at -145.6 ps (TNS -54.0 ns) when its 19,976 buffers reached the flow's buffer limit (RSZ-0060). The second, revision e1dce0e, with one clock tree over macros and flops, routed with no router violation and no unrouted net and met setup at both corners and hold at WC (507.1 ps WC setup, 54.9 ps WC hold, 810.2 ps BC setup), but has -30.0 ps of hold slack at BC, which is the best figure. Sixteen endpoints miss at BC (TNS -66.7 ps): the reset removal of one read-flag flop (`rmw_rd_ded`) at -30.0 ps, and 15 write-data flops fed from the ports at -7.0 ps or less. Hold was repaired to a 20 ps margin with the delay measured after clock tree synthesis (-64.0 ps), and on the routed tree the delay is -76.0 ps and the latencies moved by up to 142 ps, so the repair margin did not cover the shift. A third layout, revision 4cf8c25, measured the delay again on the globally routed design just before the repair of that step (`syn/port_hold_grt.tcl`) and repaired hold to a 50 ps margin. After clock tree synthesis (delay -64.0 ps), 7,659 endpoints were below that margin (worst -130.7 ps), and the repair stopped with -67.4 ps at BC on macro write-data pins of one column after 18,187 buffers, short of its margin (RSZ-0064); the reset removal endpoints were at 52.3 ps. After global routing the delay was -72.9 ps (reference flop at 406.2 ps and earliest sink at 357.1 ps at BC), 2,314 endpoints were below the margin (worst -54.6 ps), and the repair brought every endpoint to 50.0 ps with 534 buffers in 113 minutes. The flow's hold repair acts on removal checks: a four-flop block laid out the same way took hold buffers on its reset port path up to the margin. The layout was stopped before detailed routing, because it could not finish within the time set for this release, so it has no sign-off figures, and -30.0 ps at BC (e1dce0e) stays the best figure. |
 | `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, at most two at a time, and each unit's revision is listed in the table above and in `syn/README.rst` section 5.3. The reports of units laid out before this release are not kept, so `syn/pnr_report.sh` can read only the units laid out on it. |
 | Stages across unit boundaries | Fifty-four register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,415.9 ps before wires, from the builder's `res_backlog` through the egress grant and the builder's read start to egress. Twenty-nine of the listed figures, among them every stage through `sbr_op_issue` that touches a changed unit and the eight that start at `init_done`, were not recomputed on this release. Each is listed with its figure and its revision in `syn/README.rst` section 5.2. |
 | Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,872 in its layout of the release RTL) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
