@@ -22,6 +22,8 @@ module sbr_accum_ctrl
     input  logic row_last,
     input  logic row_pad,
     input  logic row_frame_err,
+    input  logic row_high,
+    input  logic row_entry_last,
     output logic packet_retire,
 
     // Header decisions
@@ -37,6 +39,7 @@ module sbr_accum_ctrl
 
     // Lane control and status
     output logic                             take_issue,
+    output logic                             take_high,
     output logic                             i_valid,
     output logic                             m_valid,
     output logic                             d_valid,
@@ -211,6 +214,7 @@ module sbr_accum_ctrl
   assign row_ready = cur_valid && (discard || (phase_due && !hold));
   assign take = row_valid && row_ready;
   assign take_issue = take && !discard && gen_match;
+  assign take_high = row_high;
   assign first_issue = take_issue && (cur_row == '0);
   assign finish = take && row_last;
   assign issue_tag = first_issue ? free_tag : cur_tag;
@@ -637,6 +641,7 @@ module sbr_accum_ctrl
 
   a_frame_err_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) take && row_frame_err |-> row_last);
+  assert property (@(posedge clk) disable iff (!rst_n) take && row_last |-> row_entry_last);
 
   a_accepted_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module sbr_accum_lanes
 
     // Row taken for issue
     input logic                       take_issue,
+    input logic                       take_high,
     input logic [CFG.STREAM_BITS-1:0] row_data,
 
     // Issue and macro stages
@@ -74,7 +75,7 @@ module sbr_accum_lanes
 
   always_ff @(posedge clk) begin
     if (take_issue) begin
-      data_i <= row_data;
+      data_i <= take_high ? DataW'(row_data[DataW-1:DataW/2]) : row_data;
     end
     if (i_valid) begin
       data_m <= data_i;

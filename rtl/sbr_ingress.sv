@@ -28,6 +28,8 @@ module sbr_ingress
     output logic                             row_last,
     output logic                             row_pad,
     output logic                             row_frame_err,
+    output logic                             row_high,
+    output logic                             row_entry_last,
     input  logic                             packet_retire,
     output logic                             evt_valid,
     output cnt_evt_t                         evt,
@@ -127,7 +129,7 @@ module sbr_ingress
     new_hdr.seq        = in_hdr.seq;
     new_hdr.child      = in_hdr.child;
     new_hdr.opcode     = red_op_e'(in_hdr.opcode[1:0]);
-    new_hdr.dtype      = dtype_e'(in_hdr.dtype[1:0]);
+    new_hdr.dtype      = dtype_e'(in_hdr.dtype[2:0]);
     new_hdr.result     = in_hdr.result;
     new_hdr.retransmit = in_hdr.retransmit;
     new_hdr.src_port   = in_user.src_port;
@@ -523,6 +525,8 @@ module sbr_ingress
   assign row_pad = pay_out.pad || (pad_index != '0);
   assign row_last = pay_out.last && entry_done;
   assign row_frame_err = pay_out.frame_err && entry_done;
+  assign row_high = 1'b0;
+  assign row_entry_last = pay_out.last;
 
   assign row_take = row_valid && row_ready;
   assign pay_pop = row_take && entry_done;

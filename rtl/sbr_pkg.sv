@@ -71,6 +71,7 @@ package sbr_pkg;
   localparam int CHECK_W = 7;
   localparam int CODE_W = WORD_W + CHECK_W;
   localparam int MAX_PAYLOAD_BYTES = 1024;
+  localparam int MAX_FP8_PAYLOAD_BYTES = 512;
   localparam int HDR_VERSION = 1;
   localparam int TICK_CYCLES = 256;
   localparam int QUARANTINE_CYCLES = 16;
@@ -208,11 +209,13 @@ package sbr_pkg;
     RED_MAX = 2'd2
   } red_op_e;
 
-  typedef enum logic [1:0] {
-    DT_FP32  = 2'd0,
-    DT_BF16  = 2'd1,
-    DT_FP16  = 2'd2,
-    DT_INT32 = 2'd3
+  typedef enum logic [2:0] {
+    DT_FP32     = 3'd0,
+    DT_BF16     = 3'd1,
+    DT_FP16     = 3'd2,
+    DT_INT32    = 3'd3,
+    DT_FP8_E4M3 = 3'd4,
+    DT_FP8_E5M2 = 3'd5
   } dtype_e;
 
   typedef enum logic [4:0] {
@@ -616,7 +619,7 @@ package sbr_pkg;
     hdr            = '0;
     hdr.version    = 4'(HDR_VERSION);
     hdr.opcode     = {2'b00, meta.opcode};
-    hdr.dtype      = {2'b00, meta.dtype};
+    hdr.dtype      = {1'b0, meta.dtype};
     hdr.result     = (meta.kind == PK_DOWN_RESULT) || (meta.kind == PK_COPY);
     hdr.retransmit = (meta.kind == PK_UP_RESEND) || (meta.kind == PK_COPY);
     hdr.notify     = (meta.kind == PK_NOTIFY);
@@ -626,6 +629,14 @@ package sbr_pkg;
     hdr.child      = meta.child;
     hdr.status     = meta.status;
     return hdr;
+  endfunction
+
+  function automatic logic is_fp8(dtype_e dtype);
+    return (dtype == DT_FP8_E4M3) || (dtype == DT_FP8_E5M2);
+  endfunction
+
+  function automatic logic is_half(dtype_e dtype);
+    return (dtype == DT_BF16) || (dtype == DT_FP16);
   endfunction
 
   function automatic tuser_out_t make_tuser(pkt_meta_t meta);

@@ -98,6 +98,8 @@ module sbr_top
   logic                           row_last;
   logic                           row_pad;
   logic                           row_frame_err;
+  logic                           row_high;
+  logic                           row_entry_last;
   logic                           packet_retire;
   logic         [  BARRIER_W-1:0] hdr_accepted_count;
   logic         [  BARRIER_W-1:0] hdr_taken_count;
@@ -293,6 +295,8 @@ module sbr_top
       .row_last          (row_last),
       .row_pad           (row_pad),
       .row_frame_err     (row_frame_err),
+      .row_high          (row_high),
+      .row_entry_last    (row_entry_last),
       .packet_retire     (packet_retire),
       .evt_valid         (evt_valid[EvIngress]),
       .evt               (evt[EvIngress]),
@@ -518,35 +522,37 @@ module sbr_top
       .buf_addr_t(buf_addr_t),
       .cnt_evt_t (cnt_evt_t)
   ) u_accum (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .phase        (phase),
-      .row_valid    (row_valid),
-      .row_ready    (row_ready),
-      .row_data     (row_data),
-      .row_last     (row_last),
-      .row_pad      (row_pad),
-      .row_frame_err(row_frame_err),
-      .packet_retire(packet_retire),
-      .dec_valid    (dec_valid),
-      .dec          (dec),
-      .slot_gen     (slot_gen),
-      .rmw_rd_valid (rmw_rd_valid),
-      .rmw_rd_addr  (rmw_rd_addr),
-      .rmw_rd_data  (rmw_rd_data),
-      .rmw_rd_sbe   (rmw_rd_sbe),
-      .rmw_rd_ded   (rmw_rd_ded),
-      .rmw_wr_valid (rmw_wr_valid),
-      .rmw_wr_addr  (rmw_wr_addr),
-      .rmw_wr_data  (rmw_wr_data),
-      .rmw_wr_poison(rmw_wr_poison),
-      .pend_valid   (pend_valid),
-      .pend         (pend),
-      .poison_valid (dp_poison_valid),
-      .poison_ready (dp_poison_ready),
-      .poison_ref   (dp_poison_ref),
-      .evt_valid    (evt_valid[EvAccum]),
-      .evt          (evt[EvAccum])
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .phase         (phase),
+      .row_valid     (row_valid),
+      .row_ready     (row_ready),
+      .row_data      (row_data),
+      .row_last      (row_last),
+      .row_pad       (row_pad),
+      .row_frame_err (row_frame_err),
+      .row_high      (row_high),
+      .row_entry_last(row_entry_last),
+      .packet_retire (packet_retire),
+      .dec_valid     (dec_valid),
+      .dec           (dec),
+      .slot_gen      (slot_gen),
+      .rmw_rd_valid  (rmw_rd_valid),
+      .rmw_rd_addr   (rmw_rd_addr),
+      .rmw_rd_data   (rmw_rd_data),
+      .rmw_rd_sbe    (rmw_rd_sbe),
+      .rmw_rd_ded    (rmw_rd_ded),
+      .rmw_wr_valid  (rmw_wr_valid),
+      .rmw_wr_addr   (rmw_wr_addr),
+      .rmw_wr_data   (rmw_wr_data),
+      .rmw_wr_poison (rmw_wr_poison),
+      .pend_valid    (pend_valid),
+      .pend          (pend),
+      .poison_valid  (dp_poison_valid),
+      .poison_ready  (dp_poison_ready),
+      .poison_ref    (dp_poison_ref),
+      .evt_valid     (evt_valid[EvAccum]),
+      .evt           (evt[EvAccum])
   );
 
   sbr_agg_buffer #(
