@@ -11,7 +11,7 @@ from dataclasses import dataclass, field
 from . import arith
 from . import regs
 from .config import Config, Timing
-from .packet import Egress, Header, HDR_VERSION, MAX_PAYLOAD
+from .packet import Egress, Header, HDR_VERSION, max_payload, payload_beats, payload_rows
 
 SEQ_MASK = 0xFFFFFFFF
 SEQ_HALF = 1 << 31
@@ -603,13 +603,22 @@ class Engine:
             return regs.BAD_OPCODE
         if h.dtype not in arith.ELEMENT_BYTES:
             return regs.BAD_DTYPE
-        if length == 0 or length > MAX_PAYLOAD or length % arith.ELEMENT_BYTES[h.dtype]:
+        if (length == 0 or length > max_payload(h.dtype)
+                or length % arith.ELEMENT_BYTES[h.dtype]):
             return regs.BAD_LENGTH
         if h.notify or h.flag_reserved:
             return regs.BAD_FLAGS
         if h.group >= self.config.groups:
             return regs.GROUP_RANGE
         return 0
+
+    def rows(self, packet):
+        """Datapath rows of a packet as declared by its length."""
+        return payload_rows(packet.header.dtype, packet.length, self.config.beat_bytes)
+
+    def beats(self, packet):
+        """Payload beats declared by a packet's length."""
+        return payload_beats(packet.length, self.config.beat_bytes)
 
     def ingress(self, now, packet, end=None):
         """One packet accepted on s_axis; now is the cycle of its header beat."""

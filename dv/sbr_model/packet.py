@@ -4,9 +4,12 @@
 
 from dataclasses import dataclass, field, replace
 
+from . import arith
+
 HDR_VERSION = 1
 HDR_BYTES = 16
 MAX_PAYLOAD = 1024
+MAX_FP8_PAYLOAD = 512
 
 # ----------------------------------------------------------------------------
 # Header layout (bit offset, width)
@@ -69,6 +72,39 @@ class Header:
 
 
 # ----------------------------------------------------------------------------
+# Payload size in beats and rows
+# ----------------------------------------------------------------------------
+
+def max_payload(dtype):
+    """Longest payload of a data type; anything longer is BAD_LENGTH."""
+    return MAX_FP8_PAYLOAD if arith.is_fp8(dtype) else MAX_PAYLOAD
+
+
+def payload_beats(length, beat_bytes):
+    return -(-length // beat_bytes)
+
+
+def payload_rows(dtype, length, beat_bytes):
+    """Datapath rows of a payload; an FP8 beat carries two rows of beat_bytes / 2 elements."""
+    if arith.is_fp8(dtype):
+        return -(-length // (beat_bytes // 2))
+    return payload_beats(length, beat_bytes)
+
+
+def beat_rows(dtype, beat):
+    """Rows fed by payload beat k: 2k (low half) and 2k + 1 (high half) for FP8."""
+    if arith.is_fp8(dtype):
+        return (2 * beat, 2 * beat + 1)
+    return (beat,)
+
+
+def split_rows(dtype, payload, beat_bytes):
+    """Payload bytes cut into the byte strings of its rows, the last one short."""
+    size = beat_bytes // 2 if arith.is_fp8(dtype) else beat_bytes
+    return [payload[i:i + size] for i in range(0, len(payload), size)]
+
+
+# ----------------------------------------------------------------------------
 # Sideband
 # ----------------------------------------------------------------------------
 
@@ -111,6 +147,9 @@ class Ingress:
 
     def sent_beats(self, beat_bytes):
         return self.declared_beats(beat_bytes) if self.beats is None else self.beats
+
+    def declared_rows(self, beat_bytes):
+        return payload_rows(self.header.dtype, self.length, beat_bytes)
 
     def beat_list(self, beat_bytes):
         """Beats as byte strings, header beat first."""

@@ -11,7 +11,7 @@ import pytest
 from sbr_model import arith, regs
 from sbr_model.config import Config
 from sbr_model.engine import Ambiguous, Engine, EventRecord, ModelError, event_queue_problems
-from sbr_model.packet import Header, Ingress
+from sbr_model.packet import Header, Ingress, beat_rows, split_rows
 
 SMALL = Config(slots=64, groups=16, max_children=4, stream_bits=512, max_window=16)
 
@@ -151,7 +151,7 @@ def test_counters_by_reason():
     cases = [
         (dict(version=2), regs.BAD_VERSION),
         (dict(opcode=3), regs.BAD_OPCODE),
-        (dict(dtype=4), regs.BAD_DTYPE),
+        (dict(dtype=6), regs.BAD_DTYPE),
         (dict(notify=1), regs.BAD_FLAGS),
         (dict(flag_reserved=1), regs.BAD_FLAGS),
         (dict(group=1024), regs.GROUP_RANGE),
@@ -847,3 +847,191 @@ def test_framing_aborts_fill_the_event_queue():
     assert event_queue_problems(log, framing[:32]) == []
     assert event_queue_problems(log, framing[:31] + dropped[:1])
     assert event_queue_problems(log, framing[1:33])
+
+
+# ----------------------------------------------------------------------------
+# FP8
+# ----------------------------------------------------------------------------
+
+E4M3, E5M2 = arith.DT_FP8_E4M3, arith.DT_FP8_E5M2
+FP8_NUMPY = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2}
+
+
+def fp8_payload(dtype, values):
+    return np.array(values, dtype=np.float32).astype(FP8_NUMPY[dtype]).tobytes()
+
+
+@pytest.mark.parametrize("dtype", [E4M3, E5M2], ids=["e4m3", "e5m2"])
+def test_fp8_length_rule(dtype):
+    bench = Bench()
+    bench.create(5, children=2, quota=16, window_log2=3)
+    for seq, length in enumerate((1, 2, 63, 64, 65, 129, 511, 512)):
+        payload = bytes([0x38]) * length
+        assert bench.send(5, seq, 0, payload, dtype=dtype).reason == 0, length
+    for length in (0, 513, 514, 640, 1024):
+        payload = bytes([0x38]) * length
+        assert bench.send(5, 0, 1, payload, dtype=dtype).reason == regs.BAD_LENGTH, length
+    assert bench.engine.counters.bounds(("drop", regs.BAD_LENGTH)) == (5, 5)
+    # a 16-bit type keeps its 1,024-byte limit
+    assert bench.send(5, 9, 0, bf16_payload([1.0] * 512)).reason == 0
+
+
+def test_fp8_dtype_codes_above_five_are_bad():
+    bench = Bench()
+    bench.create(5, children=2)
+    for dtype in (6, 7, 8, 15):
+        assert bench.send(5, 0, 0, bytes(4), dtype=dtype).reason == regs.BAD_DTYPE, dtype
+    assert bench.engine.counters.bounds(("drop", regs.BAD_DTYPE)) == (4, 4)
+    for dtype in (E4M3, E5M2):
+        assert bench.send(5, dtype, 0, bytes(4), dtype=dtype).reason == 0
+
+
+def test_fp8_mismatch_against_the_first_type():
+    bench = Bench()
+    bench.create(4, children=2)
+    first = fp8_payload(E4M3, [1.0] * 128)
+    assert bench.send(4, 0, 0, first, dtype=E4M3).reason == 0
+    assert bench.send(4, 0, 1, fp8_payload(E5M2, [1.0] * 128), dtype=E5M2).reason == \
+        regs.MISMATCH
+    # same bytes as a 16-bit type, and FP8 with another length
+    assert bench.send(4, 0, 1, first, dtype=arith.DT_BF16).reason == regs.MISMATCH
+    assert bench.send(4, 0, 1, first[:64], dtype=E4M3).reason == regs.MISMATCH
+    assert bench.send(4, 0, 1, first, dtype=E4M3, opcode=arith.OP_MAX).reason == regs.MISMATCH
+    assert bench.engine.counters.bounds(("drop", regs.MISMATCH)) == (4, 4)
+    assert bench.send(4, 0, 1, fp8_payload(E4M3, [2.0] * 128), dtype=E4M3).reason == 0
+    (result,) = bench.drain()
+    assert result.length == 128 and result.header.dtype == E4M3
+    assert result.payload == fp8_payload(E4M3, [3.0] * 128)
+    # and an E5M2 chunk rejects E4M3
+    bench.create(6, children=2)
+    assert bench.send(6, 0, 0, fp8_payload(E5M2, [1.0] * 8), dtype=E5M2).reason == 0
+    assert bench.send(6, 0, 1, fp8_payload(E4M3, [1.0] * 8), dtype=E4M3).reason == \
+        regs.MISMATCH
+
+
+@pytest.mark.parametrize("stream_bits", [1024, 512])
+def test_fp8_rows_and_beats(stream_bits):
+    config = Config(slots=64, groups=16, max_children=4, stream_bits=stream_bits)
+    engine = Engine(config)
+    lanes = stream_bits // 16
+    beat = stream_bits // 8
+    for length in (1, lanes - 1, lanes, lanes + 1, beat, beat + 1, 3 * lanes, 511, 512):
+        packet = Ingress(Header(dtype=E5M2), 0, length, bytes(length))
+        assert engine.rows(packet) == -(-length // lanes) == packet.declared_rows(beat)
+        assert engine.beats(packet) == -(-length // beat) == packet.declared_beats(beat)
+        rows = split_rows(E5M2, packet.payload, beat)
+        assert len(rows) == engine.rows(packet)
+        assert b"".join(rows) == packet.payload
+    packet = Ingress(Header(dtype=E4M3), 0, 512, bytes(512))
+    assert (engine.rows(packet), engine.beats(packet)) == (8, 4) if stream_bits == 1024 \
+        else (16, 8)
+    # 16-bit and 32-bit types have one row per beat
+    for dtype in (arith.DT_BF16, arith.DT_FP32):
+        packet = Ingress(Header(dtype=dtype), 0, 1024, bytes(1024))
+        assert engine.rows(packet) == engine.beats(packet) == 1024 // beat
+    assert beat_rows(E4M3, 3) == (6, 7)
+    assert beat_rows(arith.DT_BF16, 3) == (3,)
+    # element e of an FP8 payload sits in row e / LANES, lane e mod LANES
+    payload = bytes(i & 0xFF for i in range(512))
+    rows = split_rows(E4M3, payload, beat)
+    for element in (0, lanes - 1, lanes, 2 * lanes + 5, 511):
+        assert rows[element // lanes][element % lanes] == payload[element]
+    # payload beat k carries rows 2k (low half) and 2k + 1 (high half)
+    beats = Ingress(Header(dtype=E4M3), 0, 512, payload).beat_list(beat)[1:]
+    for k, data in enumerate(beats):
+        low, high = beat_rows(E4M3, k)
+        assert data[:lanes] == rows[low] and data[lanes:] == rows[high]
+
+
+@pytest.mark.parametrize("dtype, declared, sent", [(E5M2, 512, 1), (E4M3, 320, 1),
+                                                   (E4M3, 100, 0)])
+def test_fp8_early_end_is_a_framing_abort(dtype, declared, sent):
+    bench = Bench(SMALL)
+    bench.create(2, children=2)
+    payload = fp8_payload(dtype, [1.0] * declared)
+    assert bench.send(2, 0, 0, payload, dtype=dtype).reason == 0
+    assert bench.send(2, 0, 1, payload, dtype=dtype, beats=sent).reason == 0
+    (notice,) = bench.drain()
+    assert notice.header.status == regs.NT_FRAMING and notice.header.dtype == dtype
+    assert bench.engine.counters.bounds("framing") == (1, 1)
+    # the next chunk of another type completes
+    bf16 = bf16_payload([1.0] * 64)
+    assert bench.send(2, 1, 0, bf16).reason == 0
+    assert bench.send(2, 1, 1, bf16).reason == 0
+    (result,) = bench.drain()
+    assert result.payload == bf16_payload([2.0] * 64)
+
+
+def test_fp8_root_sum_overflow_and_canonical_nan():
+    bench = Bench()
+    bench.create(3, children=2)
+    # 448 + 448, -448 - 448, -inf input as NaN, 448 - 448, two smallest subnormals
+    first = bytes([0x7E, 0xFE, 0xFF, 0x7E, 0x01] * 4)
+    second = bytes([0x7E, 0xFE, 0x38, 0xFE, 0x01] * 4)
+    bench.send(3, 0, 1, first, dtype=E4M3)
+    bench.send(3, 0, 0, second, dtype=E4M3)
+    (result,) = bench.drain()
+    assert result.payload == bytes([0x7F, 0x7F, 0x7F, 0x00, 0x02] * 4)
+    # E5M2 keeps the sign of an overflow as an infinity
+    first = bytes([0x7B, 0xFB, 0x7C, 0x7A, 0x7D])
+    second = bytes([0x7B, 0xFB, 0xFC, 0x3C, 0x3C])
+    bench.send(3, 1, 0, first, dtype=E5M2)
+    bench.send(3, 1, 1, second, dtype=E5M2)
+    (result,) = bench.drain()
+    assert result.payload == bytes([0x7C, 0xFC, 0x7E, 0x7A, 0x7E])
+
+
+def test_fp8_inner_node_sends_the_root_bytes_down():
+    bench = Bench()
+    bench.create(10, children=2, is_root=0, parent_port=9, up_child=5, window_log2=0,
+                 resend_interval=4)
+    # a sum below -464 overflows in the partial
+    p = fp8_payload(E4M3, [-320.0, 1.5, 0.0625, 448.0])
+    bench.send(10, 0, 0, p, dtype=E4M3)
+    bench.send(10, 0, 1, p, dtype=E4M3)
+    (up,) = bench.drain()
+    assert up.header.dtype == E4M3 and up.length == 4
+    assert up.payload == bytes([0x7F, 0x44, 0x20, 0x7F])     # NaN, 3.0, 0.125, NaN
+    bench.step(2000)
+    bench.send(10, 0, 1, p, dtype=E4M3, retransmit=1)
+    (resend,) = bench.drain()
+    assert resend.header.retransmit == 1 and resend.payload == up.payload
+    # a parent result with an E4M3 NaN of either sign goes down as 0x7F
+    down = bytes([0xFF, 0x40, 0x80, 0x01])
+    assert bench.send(10, 0, 0, down, dtype=E4M3, port=9, result=1).reason == 0
+    (result,) = bench.drain()
+    assert result.header.result == 1 and result.payload == bytes([0x7F, 0x40, 0x80, 0x01])
+    # a copy for a child that missed it is narrowed from the slot the same way
+    assert bench.send(10, 0, 1, p, dtype=E4M3, port=44, retransmit=1).reason == \
+        regs.RETRANSMIT_ANSWERED
+    (copy,) = bench.drain()
+    assert (copy.dest, copy.header.child) == (44, 1) and copy.payload == result.payload
+
+
+def test_fp8_special_payloads_from_the_generator():
+    from tb.traffic import fp8_codes, make_payload
+    rng = np.random.default_rng(4)
+    for dtype in (E4M3, E5M2):
+        codes = fp8_codes(rng, dtype, 4096, special=0.5)
+        kinds = {"nan": 0, "inf": 0, "subnormal": 0, "zero": 0, "largest": 0}
+        for code in codes.tolist():
+            magnitude = code & 0x7F
+            if arith.is_nan8(code, dtype):
+                kinds["nan"] += 1
+            elif arith.is_inf8(code, dtype):
+                kinds["inf"] += 1
+            elif magnitude == 0:
+                kinds["zero"] += code >> 7 | 1
+            elif magnitude >> arith.FP8_FORMATS[dtype].mantissa_bits == 0:
+                kinds["subnormal"] += 1
+            elif magnitude == (0x7E if dtype == E4M3 else 0x7B):
+                kinds["largest"] += 1
+        assert all(kinds[k] for k in ("nan", "subnormal", "zero", "largest")), kinds
+        assert kinds["inf"] > 0 if dtype == E5M2 else kinds["inf"] == 0
+        plain = make_payload(rng, dtype, 512)
+        assert len(plain) == 512
+        assert not any(arith.is_nan8(c, dtype) for c in plain)
+        # every generated payload takes the model's checked conversions
+        words = arith.reduce_payloads(arith.OP_SUM, dtype,
+                                      [codes[:512].tobytes(), codes[512:1024].tobytes(), plain])
+        assert len(arith.result_payload(dtype, words)) == 512

@@ -11,14 +11,72 @@ from cocotb.triggers import Event, Timer
 from pyuvm import uvm_subscriber
 
 from sbr_model import arith
-from sbr_model.packet import Header, Ingress
+from sbr_model.packet import Header, Ingress, max_payload
 
 from .bench import PERIOD_NS, TestFailure
+
+
+# ----------------------------------------------------------------------------
+# Payloads
+# ----------------------------------------------------------------------------
+
+FP8_NUMPY = {arith.DT_FP8_E4M3: ml_dtypes.float8_e4m3fn, arith.DT_FP8_E5M2: ml_dtypes.float8_e5m2}
+
+# NaN, infinity, signed zero, subnormal, smallest normal and near-overflow codes; two of
+# the largest finite values overflow when summed
+FP8_SPECIALS = {
+    arith.DT_FP8_E4M3: [0x7F, 0xFF, 0x00, 0x80, 0x01, 0x81, 0x04, 0x07, 0x87, 0x08, 0x88,
+                        0x7E, 0xFE, 0x7D, 0xFD, 0x77, 0x76],
+    arith.DT_FP8_E5M2: [0x7C, 0xFC, 0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF, 0x00, 0x80, 0x01,
+                        0x81, 0x03, 0x83, 0x04, 0x84, 0x7B, 0xFB, 0x7A, 0xFA, 0x78],
+}
+
+
+def fp8_codes(rng, dtype, count, special=0.0):
+    """Random FP8 codes; special is the share taken from FP8_SPECIALS or drawn as any byte."""
+    values = rng.standard_normal(count).astype(np.float32) * np.float32(4.0)
+    codes = values.astype(FP8_NUMPY[dtype]).view(np.uint8).copy()
+    if special:
+        picks = np.flatnonzero(rng.random(count) < special)
+        table = np.array(FP8_SPECIALS[dtype], dtype=np.uint8)
+        listed = table[rng.integers(0, len(table), size=len(picks))]
+        anything = rng.integers(0, 256, size=len(picks)).astype(np.uint8)
+        codes[picks] = np.where(rng.random(len(picks)) < 0.5, listed, anything)
+    return codes
+
+
+def fp8_bytes(dtype, values):
+    """Float values to an FP8 payload, rounded by ml-dtypes."""
+    with np.errstate(all="ignore"):
+        return np.array(values, dtype=np.float32).astype(FP8_NUMPY[dtype]).tobytes()
+
+
+def fp8_values(dtype, payload):
+    """FP8 payload to float32 values."""
+    return np.frombuffer(payload, dtype=np.uint8).view(FP8_NUMPY[dtype]).astype(np.float32)
+
+
+def beat_halves(payload, beat_bytes):
+    """Payload bytes as (low half, high half) of each payload beat, the last padded with zeros.
+
+    For FP8 the low half of beat k is row 2k and the high half row 2k + 1.
+    """
+    half = beat_bytes // 2
+    padded = payload.ljust(-(-len(payload) // beat_bytes) * beat_bytes, b"\0")
+    return [(padded[i:i + half], padded[i + half:i + beat_bytes])
+            for i in range(0, len(padded), beat_bytes)]
+
+
+def join_halves(halves, length):
+    """Inverse of beat_halves: the first length payload bytes."""
+    return b"".join(low + high for low, high in halves)[:length]
 
 
 def make_payload(rng, dtype, length, special=0.0):
     """Random payload of one contribution; special is the share of NaN, inf and zero values."""
     count = length // arith.ELEMENT_BYTES[dtype]
+    if arith.is_fp8(dtype):
+        return fp8_codes(rng, dtype, count, special).tobytes()
     if dtype == arith.DT_INT32:
         values = rng.integers(-(1 << 31), 1 << 31, size=count, dtype=np.int64).astype(np.int32)
         return values.tobytes()
@@ -49,11 +107,16 @@ def int_sum(*payloads):
         total += np.frombuffer(payload, dtype="<i4")
     return (total & 0xFFFFFFFF).astype("<u4").tobytes()
 
+
+# ----------------------------------------------------------------------------
+# Workers and parent
+# ----------------------------------------------------------------------------
+
 class Job:
     """The workers of one group: child c sends chunk S + W only after it has the result of S."""
 
     def __init__(self, traffic, group, cfg, chunks, dtype=arith.DT_BF16, opcode=arith.OP_SUM,
-                 length=1024, first_seq=0, seed=1, loss=0.0, duplicate=0.0, result_loss=0.0,
+                 length=None, first_seq=0, seed=1, loss=0.0, duplicate=0.0, result_loss=0.0,
                  retransmit_after=0, respond=(0, 0), special=0.0, port_base=None):
         self.traffic = traffic
         self.group = group
@@ -61,7 +124,8 @@ class Job:
         self.chunks = chunks
         self.dtype = dtype
         self.opcode = opcode
-        self.length = length
+        # the longest payload of the type unless given
+        self.length = max_payload(dtype) if length is None else length
         self.first_seq = first_seq
         self.rng = random.Random(seed)
         self.data_rng = np.random.default_rng(seed)
@@ -221,6 +285,10 @@ class Parent:
                         epoch=h.epoch, seq=h.seq, child=200)
         self.traffic.send(Ingress(header, self.port, packet.length, self.sibling(packet)))
 
+
+# ----------------------------------------------------------------------------
+# Routing
+# ----------------------------------------------------------------------------
 
 class Traffic(uvm_subscriber):
     """Routes egress packets to the jobs and the parent, and sends their packets."""
