@@ -992,7 +992,8 @@ class Engine:
                 if entry is not None:
                     break
         if entry is None:
-            raise ModelError(f"unexpected egress packet: {seen.describe()}")
+            raise ModelError(f"unexpected egress packet: {seen.describe()}"
+                             f"{self._payload_difference(seen)}")
         # copies and notifications leave in the order of their requests
         for kinds in (COPY_KINDS, NOTIFY_KINDS):
             if entry.packet.kind not in kinds:
@@ -1013,6 +1014,23 @@ class Engine:
         if entry.new_result and entry.slot is not None:
             self._sent(entry.slot)
         return entry
+
+    def _payload_difference(self, seen):
+        """First differing element against a waiting packet that differs only in payload."""
+        for entry in self.expected:
+            packet = entry.packet
+            if (entry.matched or packet.header != seen.header or packet.mcast != seen.mcast
+                    or packet.dest != seen.dest or packet.length != seen.length):
+                continue
+            dtype = seen.header.dtype
+            size = arith.ELEMENT_BYTES.get(dtype, 1)
+            for index in range(0, seen.length, size):
+                want = packet.payload[index:index + size]
+                got = seen.payload[index:index + size]
+                if want != got:
+                    return (f"; element {index // size} is 0x{got[::-1].hex()}, model "
+                            f"0x{want[::-1].hex()}")
+        return ""
 
     def _sent(self, slot):
         if slot.state != S_COMPLETING:

@@ -11,7 +11,7 @@ import pytest
 from sbr_model import arith, regs
 from sbr_model.config import Config
 from sbr_model.engine import Ambiguous, Engine, EventRecord, ModelError, event_queue_problems
-from sbr_model.packet import Header, Ingress, beat_rows, split_rows
+from sbr_model.packet import Egress, Header, Ingress, beat_rows, split_rows
 
 SMALL = Config(slots=64, groups=16, max_children=4, stream_bits=512, max_window=16)
 
@@ -1035,3 +1035,42 @@ def test_fp8_special_payloads_from_the_generator():
         words = arith.reduce_payloads(arith.OP_SUM, dtype,
                                       [codes[:512].tobytes(), codes[512:1024].tobytes(), plain])
         assert len(arith.result_payload(dtype, words)) == 512
+
+
+def test_fp8_wrong_result_byte_is_named():
+    bench = Bench()
+    bench.create(3, children=2)
+    p = fp8_payload(E5M2, [1.0] * 40)
+    bench.send(3, 0, 0, p, dtype=E5M2)
+    bench.send(3, 0, 1, p, dtype=E5M2)
+    (entry,) = bench.engine.outstanding()
+    wrong = bytearray(entry.packet.payload)
+    wrong[17] = 0x7E
+    seen = Egress(entry.packet.header, entry.packet.mcast, entry.packet.dest,
+                  entry.packet.length, bytes(wrong))
+    with pytest.raises(ModelError, match="element 17 is 0x7e, model 0x40"):
+        bench.engine.egress(bench.step(), seen)
+
+
+@pytest.mark.parametrize("stream_bits", [1024, 512])
+def test_fp8_beat_halves_at_both_widths(stream_bits):
+    from tb.traffic import beat_halves, fp8_bytes, fp8_values, join_halves
+    beat = stream_bits // 8
+    lanes = stream_bits // 16
+    for length in (1, lanes, lanes + 3, beat, 300, 512):
+        payload = bytes((7 * i + 1) & 0xFF for i in range(length))
+        halves = beat_halves(payload, beat)
+        assert len(halves) == -(-length // beat)
+        rows = split_rows(E4M3, payload, beat)
+        for k, (low, high) in enumerate(halves):
+            assert len(low) == len(high) == lanes
+            first, second = beat_rows(E4M3, k)
+            assert low.startswith(rows[first])
+            if second < len(rows):
+                assert high.startswith(rows[second])
+            else:
+                assert high == bytes(lanes)
+        assert join_halves(halves, length) == payload
+    values = [0.5, -3.0, 448.0, -0.0]
+    assert list(fp8_values(E4M3, fp8_bytes(E4M3, values))) == values
+    assert fp8_bytes(E5M2, [65536.0, -1.0]) == bytes([0x7C, 0xBC])

@@ -15,7 +15,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFra
                            AxiStreamSink, AxiStreamSource)
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber
 
-from sbr_model import Config, Engine, regs
+from sbr_model import Config, Engine, arith, regs
 from sbr_model.engine import Ambiguous, ModelError
 from sbr_model.packet import Egress, Header, split_tuser_out, tuser_in
 
@@ -430,7 +430,7 @@ class Scoreboard(uvm_subscriber):
             _, _, item = heapq.heappop(self.heap)
             try:
                 self._apply(item)
-            except (Ambiguous, ModelError, TestFailure) as error:
+            except (Ambiguous, ModelError, TestFailure, arith.ConversionError) as error:
                 self.errors.append(f"cycle {item[1]}: {type(error).__name__}: {error}")
                 self.logger.error(self.errors[-1])
                 if item[0] == "egress":
