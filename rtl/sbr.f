@@ -11,6 +11,7 @@ rtl/sbr_narrow.sv
 rtl/sbr_lane.sv
 rtl/sbr_secded_enc.sv
 rtl/sbr_secded_dec.sv
+rtl/sbr_ingress_rows.sv
 rtl/sbr_ingress.sv
 rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv

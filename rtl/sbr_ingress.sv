@@ -43,36 +43,20 @@ module sbr_ingress
 
   localparam int DataW = CFG.STREAM_BITS;
   localparam int BeatShift = $clog2(beat_bytes(CFG));
-  localparam int PayloadDepth = 32;
-  localparam int PayloadAddrW = $clog2(PayloadDepth);
-  localparam int PayloadCountW = $clog2(PayloadDepth + 1);
-  localparam int StageDepth = 2;
-  localparam int StageCountW = $clog2(StageDepth + 1);
+  localparam int LaneShift = $clog2(lanes(CFG));
+  localparam int RowCredits = 16;
+  localparam int RowCountW = $clog2(RowCredits + 1);
   localparam int CreditW = $clog2(PACKET_CREDITS + 1);
   localparam int HeaderWaitLimit = HDR_WAIT_LIMIT;
   localparam int HdrQueueDepth = HeaderWaitLimit;
   localparam int HdrPtrW = $clog2(HdrQueueDepth);
   localparam int HdrCountW = $clog2(HdrQueueDepth + 1);
-  localparam int AheadW = CreditW + 1;
 
   typedef enum logic [1:0] {
     BEAT_HEADER,
     BEAT_PAYLOAD,
     BEAT_DISCARD
   } beat_state_e;
-
-  // One queue entry is one stream beat. An entry can stand for further
-  // padded rows after its own row, so a packet that ends early is padded at
-  // the row port and never holds the stream.
-  typedef struct packed {
-    logic [DataW-1:0] data;
-    logic             pad;
-    logic [ROW_W-1:0] extra;
-    logic             last;
-    logic             frame_err;
-  } row_entry_t;
-
-  localparam int EntryW = $bits(row_entry_t);
 
   // ==========================================================================
   // Header decode and static checks
@@ -81,21 +65,33 @@ module sbr_ingress
   hdr_t                  in_hdr;
   tuser_in_t             in_user;
   logic                  wide_type;
+  logic                  fp8_type;
   logic                  length_bad;
   logic                  group_in_range;
   drop_e                 drop;
   logic                  static_pass;
   logic      [LEN_W-1:0] length_minus_one;
   logic      [ROW_W-1:0] new_last_row;
+  logic      [ROW_W-1:0] new_last_beat;
+  logic                  new_single_end;
   hdr_req_t              new_hdr;
 
   assign in_hdr = hdr_t'(s_axis_tdata[HDR_BITS-1:0]);
   assign in_user = tuser_in_t'(s_axis_tuser);
 
   assign wide_type = (in_hdr.dtype == HDR_DT_FP32) || (in_hdr.dtype == HDR_DT_INT32);
-  assign length_bad = (in_user.length == '0) ||
-                      (in_user.length > LEN_W'(MAX_PAYLOAD_BYTES)) ||
-                      in_user.length[0] || (wide_type && in_user.length[1]);
+  assign fp8_type = (in_hdr.dtype == HDR_DT_FP8_E4M3) || (in_hdr.dtype == HDR_DT_FP8_E5M2);
+
+  always_comb begin
+    if (in_user.length == '0) begin
+      length_bad = 1'b1;
+    end else if (fp8_type) begin
+      length_bad = (in_user.length > LEN_W'(MAX_FP8_PAYLOAD_BYTES));
+    end else begin
+      length_bad = (in_user.length > LEN_W'(MAX_PAYLOAD_BYTES)) || in_user.length[0] ||
+                   (wide_type && in_user.length[1]);
+    end
+  end
   assign group_in_range = in_hdr.group < HDR_GROUP_W'(CFG.GROUPS);
 
   always_comb begin
@@ -103,7 +99,7 @@ module sbr_ingress
       drop = DROP_BAD_VERSION;
     end else if (in_hdr.opcode > HDR_OPC_MAX) begin
       drop = DROP_BAD_OPCODE;
-    end else if (in_hdr.dtype > HDR_DT_INT32) begin
+    end else if (in_hdr.dtype > HDR_DT_FP8_E5M2) begin
       drop = DROP_BAD_DTYPE;
     end else if (length_bad) begin
       drop = DROP_BAD_LENGTH;
@@ -118,9 +114,13 @@ module sbr_ingress
 
   assign static_pass = (drop == DROP_NONE);
 
-  // Last row index, ceil(length / beat bytes) - 1
+  // Last payload beat, ceil(length / beat bytes) - 1, and last row, which
+  // for FP8 is ceil(length / lanes) - 1. An FP8 packet with an odd row count
+  // ends on a beat that carries one row.
   assign length_minus_one = in_user.length - 1'b1;
-  assign new_last_row = ROW_W'(length_minus_one >> BeatShift);
+  assign new_last_beat = ROW_W'(length_minus_one >> BeatShift);
+  assign new_last_row = fp8_type ? ROW_W'(length_minus_one >> LaneShift) : new_last_beat;
+  assign new_single_end = fp8_type && !new_last_row[0];
 
   always_comb begin
     new_hdr            = '0;
@@ -187,25 +187,32 @@ module sbr_ingress
   // Beat tracking
   // ==========================================================================
 
-  beat_state_e                     state;
-  logic        [        ROW_W-1:0] row_count;
-  logic        [        ROW_W-1:0] last_row;
-  logic        [      CreditW-1:0] credits_used;
-  logic        [    HdrCountW-1:0] hdr_count;
-  logic        [PayloadCountW-1:0] ram_count;
-  logic                            room_now;
-  logic                            room_behind;
-  logic                            header_open;
-  logic                            pay_full;
-  logic                            beat_accept;
-  logic                            beat;
-  logic                            payload_beat;
-  logic                            discard_beat;
-  logic                            first_discard;
-  logic                            row_is_last;
-  logic                            hold_header;
-  logic                            pad_behind;
-  logic                            skip_payload;
+  beat_state_e                 state;
+  logic        [    ROW_W-1:0] beat_count;
+  logic        [    ROW_W-1:0] last_beat;
+  logic                        packet_fp8;
+  logic                        packet_single_end;
+  logic        [RowCountW-1:0] rows_left;
+  logic                        need_two;
+  logic        [RowCountW-1:0] beat_rows;
+  logic        [  CreditW-1:0] credits_used;
+  logic        [HdrCountW-1:0] hdr_count;
+  logic                        room_one;
+  logic                        room_two;
+  logic                        owed_pending;
+  logic                        room_now;
+  logic                        header_open;
+  logic                        payload_open;
+  logic                        pay_full;
+  logic                        beat_accept;
+  logic                        beat;
+  logic                        payload_beat;
+  logic                        discard_beat;
+  logic                        first_discard;
+  logic                        beat_is_last;
+  logic                        hold_header;
+  logic                        pad_behind;
+  logic                        skip_payload;
 
   // Copies of the check result for admission alone. They keep the
   // high-fanout check flags off the s_axis_tready path.
@@ -222,19 +229,20 @@ module sbr_ingress
   end
 
   // A header beat takes a credit, a header queue entry and, when it ends the
-  // packet, a payload entry. Behind a checked header-only packet that passed,
-  // room is needed for both.
+  // packet, a payload entry.
   assign room_now = (credits_used != CreditW'(PACKET_CREDITS)) &&
                     (hdr_count < HdrCountW'(HeaderWaitLimit)) && !pay_full;
-  assign room_behind = (credits_used < CreditW'(PACKET_CREDITS - 1)) &&
-                       (hdr_count < HdrCountW'(HeaderWaitLimit - 1)) &&
-                       (ram_count < PayloadCountW'(PayloadDepth - 1));
 
   // A header beat that follows a statically dropped header-only packet waits
   // one cycle, because that drop leaves its second event queued. A header
   // beat also waits while HeaderWaitLimit headers wait for op issue, which
-  // bounds its lag when spawned ops hold the op pipeline.
-  assign header_open = enable && !hold_header && (pad_behind ? room_behind : room_now);
+  // bounds its lag when spawned ops hold the op pipeline. Behind a padded
+  // packet the stream waits until its padded rows have their credits, which
+  // costs cycles only after a framing error.
+  assign header_open = enable && !hold_header && !pad_behind && !owed_pending && room_now;
+
+  // A payload beat needs its row credits, two for an FP8 beat with two rows
+  assign payload_open = need_two ? room_two : room_one;
 
   // The first beat after a dropped header is discarded
   assign first_discard = (state == BEAT_PAYLOAD) && static_drop;
@@ -242,7 +250,7 @@ module sbr_ingress
   always_comb begin
     case (state)
       BEAT_HEADER:  beat_accept = header_open;
-      BEAT_PAYLOAD: beat_accept = !pay_full || skip_payload;
+      BEAT_PAYLOAD: beat_accept = payload_open || skip_payload;
       default:      beat_accept = 1'b1;
     endcase
   end
@@ -253,29 +261,39 @@ module sbr_ingress
   assign header_beat = beat && (state == BEAT_HEADER);
   assign payload_beat = beat && (state == BEAT_PAYLOAD) && !static_drop;
   assign discard_beat = beat && ((state == BEAT_DISCARD) || first_discard);
-  assign row_is_last = (row_count == last_row);
+  assign beat_is_last = (beat_count == last_beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state     <= BEAT_HEADER;
-      row_count <= '0;
-      last_row  <= '0;
+      state             <= BEAT_HEADER;
+      beat_count        <= '0;
+      last_beat         <= '0;
+      packet_fp8        <= 1'b0;
+      packet_single_end <= 1'b0;
+      rows_left         <= '0;
+      need_two          <= 1'b0;
     end else begin
       if (first_discard) begin
         state <= BEAT_DISCARD;
       end
 
       if (header_beat) begin
-        row_count <= '0;
-        last_row  <= new_last_row;
-        state     <= s_axis_tlast ? BEAT_HEADER : BEAT_PAYLOAD;
+        beat_count        <= '0;
+        last_beat         <= new_last_beat;
+        packet_fp8        <= fp8_type;
+        packet_single_end <= new_single_end;
+        rows_left         <= RowCountW'(new_last_row) + 1'b1;
+        need_two          <= fp8_type && !(new_single_end && (new_last_beat == '0));
+        state             <= s_axis_tlast ? BEAT_HEADER : BEAT_PAYLOAD;
       end
 
       if (payload_beat) begin
-        row_count <= row_count + 1'b1;
+        beat_count <= beat_count + 1'b1;
+        rows_left  <= rows_left - beat_rows;
+        need_two   <= packet_fp8 && !(packet_single_end && (beat_count + 1'b1 == last_beat));
         if (s_axis_tlast) begin
           state <= BEAT_HEADER;
-        end else if (row_is_last) begin
+        end else if (beat_is_last) begin
           state <= BEAT_DISCARD;
         end
       end
@@ -373,179 +391,87 @@ module sbr_ingress
   assign hdr_accepted_count = credit_take ? hdr_accepted_next : hdr_accepted;
 
   // ==========================================================================
-  // Payload queue
+  // Payload queue and row port
   // ==========================================================================
 
-  logic                    pay_push;
-  row_entry_t              pay_in;
-  logic                    pay_pop;
-  logic                    pay_empty;
-  logic       [EntryW-1:0] pay_rdata;
-  row_entry_t              pay_out;
+  logic                 pay_push;
+  logic                 push_pad;
+  logic [    ROW_W-1:0] push_extra;
+  logic                 push_last;
+  logic                 push_frame_err;
+  logic [RowCountW-1:0] push_rows;
+  logic [RowCountW-1:0] push_owed;
 
-  // Framing is judged on the beat where the declared length ends. The padded
-  // entry of a header-only packet is written once its header is checked,
-  // which never meets a payload beat.
+  assign beat_rows = RowCountW'(need_two ? 2 : 1);
+
+  // Framing is judged on the beat where the declared length ends. A packet
+  // that ends early owes the rows of its padded beats, and a header-only
+  // packet owes every row. The padded entry of a header-only packet is
+  // written once its header is checked, which never meets a payload beat.
   always_comb begin
-    pay_push         = 1'b0;
-    pay_in.data      = s_axis_tdata;
-    pay_in.pad       = 1'b0;
-    pay_in.extra     = '0;
-    pay_in.last      = 1'b0;
-    pay_in.frame_err = 1'b0;
+    pay_push       = 1'b0;
+    push_pad       = 1'b0;
+    push_extra     = '0;
+    push_last      = 1'b0;
+    push_frame_err = 1'b0;
+    push_rows      = '0;
+    push_owed      = '0;
 
     if (pad_take) begin
-      pay_push         = 1'b1;
-      pay_in.pad       = 1'b1;
-      pay_in.extra     = last_row;
-      pay_in.last      = 1'b1;
-      pay_in.frame_err = 1'b1;
+      pay_push       = 1'b1;
+      push_pad       = 1'b1;
+      push_extra     = last_beat;
+      push_last      = 1'b1;
+      push_frame_err = 1'b1;
+      push_owed      = rows_left;
     end
 
     if (payload_beat) begin
-      pay_push = 1'b1;
-      if (row_is_last) begin
-        pay_in.last      = 1'b1;
-        pay_in.frame_err = !s_axis_tlast;
+      pay_push  = 1'b1;
+      push_rows = beat_rows;
+      if (beat_is_last) begin
+        push_last      = 1'b1;
+        push_frame_err = !s_axis_tlast;
       end else if (s_axis_tlast) begin
-        pay_in.extra     = last_row - row_count;
-        pay_in.last      = 1'b1;
-        pay_in.frame_err = 1'b1;
+        push_extra     = last_beat - beat_count;
+        push_last      = 1'b1;
+        push_frame_err = 1'b1;
+        push_owed      = rows_left - beat_rows;
       end
     end
   end
 
-  // Entries wait in a 1R1W RAM and move into a two-entry show-ahead stage.
-  // A read is issued only when the stage has room for it once the RAM data
-  // arrives a cycle later, counting this cycle's pop, which keeps one row per
-  // cycle.
-  //
-  // The write is registered, so no s_axis pin reaches the RAM in its own
-  // cycle. The count takes an entry when it is accepted, and the entry in the
-  // write register is not read before it lands.
-  logic                          write_valid;
-  row_entry_t                    write_entry;
-  logic                          ram_readable;
-  logic       [PayloadAddrW-1:0] ram_wr_ptr;
-  logic       [PayloadAddrW-1:0] ram_rd_ptr;
-  logic                          ram_read;
-  logic                          ram_read_pending;
-  logic       [      EntryW-1:0] ram_read_data;
-  logic                          stage_full;
-  logic       [ StageCountW-1:0] stage_count;
-  logic       [   StageCountW:0] stage_after_pop;
-
-  assign pay_full = (ram_count == PayloadCountW'(PayloadDepth));
-  assign stage_after_pop = {1'b0, stage_count} + (StageCountW+1)'(ram_read_pending) -
-                           (StageCountW+1)'(pay_pop);
-  assign ram_readable = (ram_count > PayloadCountW'(write_valid));
-  assign ram_read = ram_readable && (stage_after_pop < (StageCountW + 1)'(StageDepth));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_wr_ptr       <= '0;
-      ram_rd_ptr       <= '0;
-      ram_count        <= '0;
-      ram_read_pending <= 1'b0;
-      write_valid      <= 1'b0;
-    end else begin
-      write_valid <= pay_push;
-      if (write_valid) begin
-        ram_wr_ptr <= ram_wr_ptr + 1'b1;
-      end
-      if (ram_read) begin
-        ram_rd_ptr <= ram_rd_ptr + 1'b1;
-      end
-      if (pay_push != ram_read) begin
-        ram_count <= pay_push ? ram_count + 1'b1 : ram_count - 1'b1;
-      end
-      ram_read_pending <= ram_read;
-    end
-  end
-
-  // The data field takes every accepted beat, so the padded entry of a
-  // header-only packet, written a cycle after its beat, still holds the data
-  // of a beat that was sent.
-  always_ff @(posedge clk) begin
-    if (beat) begin
-      write_entry.data <= pay_in.data;
-    end
-    if (pay_push) begin
-      write_entry.pad       <= pay_in.pad;
-      write_entry.extra     <= pay_in.extra;
-      write_entry.last      <= pay_in.last;
-      write_entry.frame_err <= pay_in.frame_err;
-    end
-  end
-
-  sbr_ram_1r1w #(
-      .WIDTH(EntryW),
-      .DEPTH(PayloadDepth)
-  ) u_payload_ram (
-      .clk    (clk),
-      .rd_en  (ram_read),
-      .rd_addr(ram_rd_ptr),
-      .rd_data(ram_read_data),
-      .wr_en  (write_valid),
-      .wr_addr(ram_wr_ptr),
-      .wr_data(write_entry)
+  sbr_ingress_rows #(
+      .CFG        (CFG),
+      .ROW_CREDITS(RowCredits)
+  ) u_rows (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat           (beat),
+      .beat_data      (s_axis_tdata),
+      .push           (pay_push),
+      .push_pad       (push_pad),
+      .push_extra     (push_extra),
+      .push_last      (push_last),
+      .push_frame_err (push_frame_err),
+      .push_fp8       (packet_fp8),
+      .push_single_end(packet_single_end && push_last),
+      .push_rows      (push_rows),
+      .push_owed      (push_owed),
+      .room_one       (room_one),
+      .room_two       (room_two),
+      .owed_pending   (owed_pending),
+      .pay_full       (pay_full),
+      .hdr_pop        (hdr_pop),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_data       (row_data),
+      .row_last       (row_last),
+      .row_pad        (row_pad),
+      .row_frame_err  (row_frame_err),
+      .row_high       (row_high),
+      .row_entry_last (row_entry_last)
   );
-
-  sbr_fifo #(
-      .WIDTH(EntryW),
-      .DEPTH(StageDepth)
-  ) u_payload_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (ram_read_pending),
-      .wdata(ram_read_data),
-      .full (stage_full),
-      .pop  (pay_pop),
-      .rdata(pay_rdata),
-      .empty(pay_empty),
-      .count(stage_count)
-  );
-
-  assign pay_out = row_entry_t'(pay_rdata);
-
-  // ==========================================================================
-  // Row port
-  // ==========================================================================
-
-  logic [ ROW_W-1:0] pad_index;
-  logic              entry_done;
-  logic              row_take;
-  logic [AheadW-1:0] hdr_ahead;
-
-  // Rows follow their header: they are shown only once the header of the
-  // packet at the queue head has been taken by op issue.
-  assign row_valid = !pay_empty && (hdr_ahead != '0);
-  assign entry_done = (pad_index == pay_out.extra);
-  assign row_data = pay_out.data;
-  assign row_pad = pay_out.pad || (pad_index != '0);
-  assign row_last = pay_out.last && entry_done;
-  assign row_frame_err = pay_out.frame_err && entry_done;
-  assign row_high = 1'b0;
-  assign row_entry_last = pay_out.last;
-
-  assign row_take = row_valid && row_ready;
-  assign pay_pop = row_take && entry_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pad_index <= '0;
-    end else if (row_take) begin
-      pad_index <= entry_done ? '0 : pad_index + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_ahead <= '0;
-    end else if (hdr_pop != (row_take && row_last)) begin
-      hdr_ahead <= hdr_pop ? hdr_ahead + 1'b1 : hdr_ahead - 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Counter events
@@ -605,19 +531,38 @@ module sbr_ingress
   localparam int ShadowDepth = 2 * PACKET_CREDITS;
   localparam int ShadowPtrW = $clog2(ShadowDepth);
 
-  // Shadow of the declared last row of every packet between header and row port
+  logic row_take;
+  logic packet_end;
+
+  assign row_take   = row_valid && row_ready;
+  assign packet_end = row_take && row_last;
+
+  // Shadow of the declared last row and last beat of every packet between
+  // header and row port. A beat is counted at its first row, which is never
+  // a high row.
   logic [ROW_W-1:0] shadow_last_row[ShadowDepth];
+  logic [ROW_W-1:0] shadow_last_beat[ShadowDepth];
   logic [ShadowPtrW-1:0] shadow_wr;
   logic [ShadowPtrW-1:0] shadow_rd;
   logic [ShadowPtrW:0] shadow_count;
+  logic [ShadowPtrW:0] shadow_ahead;
   logic [ROW_W-1:0] shadow_row;
+  logic [ROW_W-1:0] shadow_beat;
+  logic shadow_beat_started;
+  logic [ROW_W-1:0] take_beat;
+
+  // Beat of the row being taken within its packet
+  assign take_beat = !shadow_beat_started ? '0 : (row_high ? shadow_beat : shadow_beat + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_wr    <= '0;
-      shadow_rd    <= '0;
-      shadow_count <= '0;
-      shadow_row   <= '0;
+      shadow_wr           <= '0;
+      shadow_rd           <= '0;
+      shadow_count        <= '0;
+      shadow_ahead        <= '0;
+      shadow_row          <= '0;
+      shadow_beat         <= '0;
+      shadow_beat_started <= 1'b0;
     end else begin
       if (credit_take) begin
         shadow_wr <= shadow_wr + 1'b1;
@@ -625,20 +570,31 @@ module sbr_ingress
       if (row_take) begin
         shadow_row <= row_last ? '0 : shadow_row + 1'b1;
       end
-      if (row_take && row_last) begin
+      if (row_take && !row_high) begin
+        shadow_beat <= take_beat;
+      end
+      if (row_take) begin
+        shadow_beat_started <= !row_last;
+      end
+      if (packet_end) begin
         shadow_rd <= shadow_rd + 1'b1;
       end
-      if (credit_take != (row_take && row_last)) begin
+      if (credit_take != packet_end) begin
         shadow_count <= credit_take ? shadow_count + 1'b1 : shadow_count - 1'b1;
+      end
+      if (hdr_pop != packet_end) begin
+        shadow_ahead <= hdr_pop ? shadow_ahead + 1'b1 : shadow_ahead - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (credit_take) begin
-      shadow_last_row[shadow_wr] <= checked_hdr.last_row;
+      shadow_last_row[shadow_wr]  <= checked_hdr.last_row;
+      shadow_last_beat[shadow_wr] <= ROW_W'((checked_hdr.length - 1'b1) >> BeatShift);
     end
   end
+
 
   // Shadow of the header queue, in the order headers were checked
   localparam int ShadowHdrDepth = 2 * HdrQueueDepth;
@@ -678,11 +634,13 @@ module sbr_ingress
   // Handshake holds
   logic             hdr_stalled;
   logic             row_stalled;
-  logic [DataW+3:0] row_bundle;
+  logic [DataW+5:0] row_bundle;
 
   assign hdr_stalled = hdr_valid && !hdr_ready;
   assign row_stalled = row_valid && !row_ready;
-  assign row_bundle  = {row_valid, row_data, row_last, row_pad, row_frame_err};
+  assign row_bundle = {
+    row_valid, row_data, row_last, row_pad, row_frame_err, row_high, row_entry_last
+  };
 
   // Waived because the disable iff terms are the only synchronous use of
   // rst_n, which the linter reports as a mixed reset.
@@ -730,35 +688,29 @@ module sbr_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       hdr_pop |-> (!shadow_hdr_empty || credit_take) && hdr == shadow_hdr_head);
 
-  a_payload_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pay_push |-> !pay_full);
-
   a_pad_alone :
   assert property (@(posedge clk) disable iff (!rst_n) pad_take |-> !payload_beat);
 
-  a_payload_ram_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_count <= PayloadCountW'(PayloadDepth));
+  a_no_owed_in_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) state == BEAT_PAYLOAD |-> !owed_pending);
 
-  a_payload_write_lands_first :
+  a_rows_charged_by_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_read && write_valid |-> ram_rd_ptr != ram_wr_ptr);
+      payload_beat && beat_is_last |-> rows_left == beat_rows);
 
-  a_payload_stage_push :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read_pending |-> !stage_full);
-
-  a_pad_within_entry :
+  a_owed_rows_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pad_index != '0 |-> !pay_empty && pay_out.last && pad_index <= pay_out.extra);
+      pay_push && push_frame_err |-> rows_left == push_rows + push_owed);
 
   a_event_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) checked_valid |-> !evt_hold_valid);
 
   a_row_after_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_take |-> hdr_ahead != '0 && shadow_count != '0);
+      row_take |-> shadow_ahead != '0 && shadow_count != '0);
 
   a_headers_ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_ahead <= AheadW'(shadow_count));
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_ahead <= shadow_count);
 
   a_shadow_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -767,6 +719,14 @@ module sbr_ingress
   a_rows_per_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_take |-> row_last == (shadow_row == shadow_last_row[shadow_rd]));
+
+  a_beats_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_end |-> take_beat == shadow_last_beat[shadow_rd]);
+
+  a_last_row_from_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_take && (shadow_row == shadow_last_row[shadow_rd]) |-> row_entry_last);
 
   a_frame_err_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_frame_err |-> row_last);
