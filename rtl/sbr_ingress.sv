@@ -92,6 +92,7 @@ module sbr_ingress
                    (wide_type && in_user.length[1]);
     end
   end
+
   assign group_in_range = in_hdr.group < HDR_GROUP_W'(CFG.GROUPS);
 
   always_comb begin
