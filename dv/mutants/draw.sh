@@ -3,6 +3,8 @@
 # draw.sh : draw one-line RTL mutants into table.tsv
 # ============================================================================
 # Usage: draw.sh COUNT SEED FILE...   (appends rows; existing rows are kept)
+#   SBR_DRAW_SINCE  draw only lines added or changed since this revision
+#   SBR_DRAW_TEST   test for every drawn row, instead of the file's own
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -16,6 +18,10 @@ next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/
 
 # Test that must catch a fault in each file
 test_for() {
+  if [ -n "${SBR_DRAW_TEST:-}" ]; then
+    echo "$SBR_DRAW_TEST"
+    return
+  fi
   case $(basename "$1" .sv) in
     sbr_fp32_add) echo "dv/unit/fp32_add" ;;
     sbr_lane) echo "dv/unit/lane" ;;
@@ -26,7 +32,7 @@ test_for() {
     sbr_cmd_engine|sbr_cmd_park|sbr_cmd_walker) echo "dv/unit/cmd_engine" ;;
     sbr_regs|sbr_counters|sbr_event_queue|sbr_op_issue|sbr_group_table) echo "dv/tests_top/test_commands.py" ;;
     sbr_reliability|sbr_copy_queue|sbr_notify_queue) echo "dv/tests_top/test_reliability.py" ;;
-    sbr_ingress) echo "dv/tests_top/test_drops.py" ;;
+    sbr_ingress|sbr_ingress_rows) echo "dv/tests_top/test_drops.py" ;;
     *) echo "dv/tests_top/test_datapath.py" ;;
   esac
 }
@@ -42,6 +48,13 @@ apply() {
     if [ "$out" != "$text" ]; then printf '%s' "$out"; return 0; fi
   done
   return 1
+}
+
+# Lines of a file added or changed since SBR_DRAW_SINCE, one number a line
+changed_lines() {
+  git diff -U0 "$SBR_DRAW_SINCE" -- "$1" |
+    sed -n 's/^@@ -[0-9,]* +\([0-9]*\)\(,\([0-9]*\)\)\{0,1\} @@.*/\1 \3/p' |
+    awk '{n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) print $1 + i}'
 }
 
 # Candidate lines: logic statements only, no comments, declarations, reset branches or
@@ -61,7 +74,11 @@ candidates=$(for f in "$@"; do
     }
     /assert property|cover property|^ *(logic|input|output|localparam|parameter|typedef|module|import)/ {next}
     /(==|!=|&&|\|\||<=|<|>| \+ | - |1.b[01]|!)/ {print f ":" NR}
-  ' "$f"
+  ' "$f" | if [ -n "${SBR_DRAW_SINCE:-}" ]; then
+    grep -xF -f <(changed_lines "$f" | sed "s|^|$f:|") || true
+  else
+    cat
+  fi
 done | shuf --random-source=<(yes "$seed"))
 
 drawn=0
