@@ -24,7 +24,7 @@ HDR_REQ = [
     ("seq", 32),
     ("child", 8),
     ("opcode", 2),
-    ("dtype", 2),
+    ("dtype", 3),
     ("result", 1),
     ("retransmit", 1),
     ("src_port", 8),
