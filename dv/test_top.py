@@ -66,10 +66,16 @@ PERFORMANCE = {
     "test_datapath": ["SameSlotFull"],
 }
 
-# The latency figures are also reported at the 512-bit width, where the target does not apply
+# The latency figures and the FP8 rate are also reported at the 512-bit width, where the
+# targets do not apply
 NARROW_LATENCY = {
-    "test_traffic": ["IsolatedLatency"],
+    "test_traffic": ["IsolatedLatency", "FullRateFp8"],
     "test_review_latency": ["LastChildLatency"],
+}
+
+# FP8 inputs in full at the default build; the small build runs every module anyway
+FP8 = {
+    "test_fp8": None,
 }
 
 
@@ -87,7 +93,7 @@ def merge(*plans):
 
 # The small build runs every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE)
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
@@ -299,3 +305,10 @@ def test_top(name, module):
     assert not missing, f"{module} ({name} build) has no test {', '.join(missing)}"
     assert failed == 0, (f"{failed} of {total} tests failed in {module} ({name} build): "
                          f"{', '.join(names)}; see {log}")
+
+
+def test_plan_modules():
+    """Every module that a plan names exists, so no planned run drops out unseen."""
+    named = {module for plan in PLANS.values() for module in plan}
+    missing = sorted(named - set(ALL_MODULES))
+    assert not missing, f"test plan names modules with no file in tests_top: {', '.join(missing)}"

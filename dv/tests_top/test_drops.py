@@ -2,6 +2,8 @@
 # test_drops.py : header drop reasons, mismatch and framing errors
 # ============================================================================
 
+import ml_dtypes
+import numpy as np
 import pyuvm
 
 from sbr_model import arith, regs
@@ -9,10 +11,21 @@ from tb.base import SbrTest
 from tb.bench import TestFailure
 
 BF16 = arith.DT_BF16
+E4M3 = arith.DT_FP8_E4M3
+E5M2 = arith.DT_FP8_E5M2
+FP8_NUMPY = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2}
 
 
 def ones(count):
     return b"\x80\x3f" * count
+
+
+def fp8_payload(rng, dtype, length, every_code=False):
+    """Random FP8 bytes: rounded normal values, or any of the 256 codes."""
+    if every_code:
+        return rng.integers(0, 256, size=length, dtype=np.uint8).tobytes()
+    values = rng.standard_normal(length).astype(np.float32) * np.float32(4.0)
+    return values.astype(FP8_NUMPY[dtype]).tobytes()
 
 
 @pyuvm.test()
@@ -36,14 +49,21 @@ class DropReasons(SbrTest):
         self.send(1, 0, 0, p, epoch=5, opcode=3)
         self.send(1, 0, 0, p, epoch=5, opcode=15, version=1)
         drop(regs.BAD_OPCODE, 2)
-        self.send(1, 0, 0, p, epoch=5, dtype=arith.DT_FP8_E4M3)
-        self.send(1, 0, 0, p, epoch=5, dtype=arith.DT_FP8_E5M2)
+        self.send(1, 0, 0, p, epoch=5, dtype=6)
         self.send(1, 0, 0, p, epoch=5, dtype=9)
-        drop(regs.BAD_DTYPE, 3)
+        self.send(1, 0, 0, p, epoch=5, dtype=15)
+        # the type is checked before the length
+        self.send(1, 0, 0, bytes(513), epoch=5, dtype=7)
+        drop(regs.BAD_DTYPE, 4)
         self.send(1, 0, 0, b"", epoch=5, length=0, beats=1)
         self.send(1, 0, 0, ones(513), epoch=5, length=1026)
         self.send(1, 0, 0, b"\0" * 3, epoch=5)
         self.send(1, 0, 0, b"\0" * 6, epoch=5, dtype=arith.DT_FP32)
+        drop(regs.BAD_LENGTH, 4)
+        self.send(1, 0, 0, b"", epoch=5, length=0, beats=1, dtype=E4M3)
+        self.send(1, 0, 0, bytes(513), epoch=5, dtype=E4M3)
+        self.send(1, 0, 0, bytes(514), epoch=5, dtype=E5M2)
+        self.send(1, 0, 0, bytes(1024), epoch=5, dtype=E5M2)
         drop(regs.BAD_LENGTH, 4)
         self.send(1, 0, 0, p, epoch=5, notify=1)
         self.send(1, 0, 0, p, epoch=5, flag_reserved=1)
@@ -240,3 +260,79 @@ class PoolEmpty(SbrTest):
         await self.drained(300)
         if len(self.seen(extra, 0, "down")) != 1:
             raise TestFailure("a slot freed by the abort was not allocated")
+
+
+@pyuvm.test()
+class Fp8Lengths(SbrTest):
+    """Odd FP8 lengths up to 512 bytes in both formats, between BF16 packets of another group."""
+
+    async def body(self):
+        lanes = self.config.lanes
+        beat = self.config.beat_bytes
+        # one and two rows per beat, a partial last beat, and the longest FP8 payload
+        lengths = [1, lanes - 1, lanes + 1, beat - 1, beat + 1, beat + lanes + 1, 511, 512]
+        groups = {7: E4M3, 8: E5M2}
+        rng = np.random.default_rng(8101)
+        for group in groups:
+            await self.create(group, children=2, window_log2=3, quota=8)
+        await self.create(9, children=2, window_log2=3, quota=8)
+
+        for seq, length in enumerate(lengths):
+            for child in (0, 1):
+                for group, dtype in groups.items():
+                    payload = fp8_payload(rng, dtype, length, every_code=(seq + child) % 3 == 0)
+                    self.send(group, seq, child, payload, dtype=dtype)
+                # a 16-bit packet after the FP8 ones finds the stream in step
+                self.send(9, seq, child, ones(16 + 16 * seq))
+        await self.drained(300)
+        await self.settle()
+
+        for group, dtype in groups.items():
+            for seq, length in enumerate(lengths):
+                for child in (0, 1):
+                    self.expect_reason(group, seq, child, regs.NONE)
+                results = self.seen(group, seq, "down")
+                if len(results) != 1:
+                    raise TestFailure(f"g{group} ({length} bytes): {len(results)} results")
+                if results[0].length != length or results[0].header.dtype != dtype:
+                    raise TestFailure(f"g{group} s{seq}: result {results[0].describe()}, "
+                                      f"expected {length} bytes of type {dtype}")
+        if len(self.seen(9, kind="down")) != len(lengths):
+            raise TestFailure("BF16 chunks between the FP8 packets did not all complete")
+        self.report("FP8 lengths accepted", len(lengths))
+
+
+@pyuvm.test()
+class Fp8Mismatch(SbrTest):
+    """An FP8 chunk refuses the other FP8 format, a 16-bit type and another length."""
+
+    async def body(self):
+        rng = np.random.default_rng(8102)
+        await self.create(10, children=2, window_log2=1, quota=2)
+        # chunk 0 is E4M3
+        self.send(10, 0, 0, fp8_payload(rng, E4M3, 64), dtype=E4M3)
+        self.send(10, 0, 1, fp8_payload(rng, E5M2, 64), dtype=E5M2)
+        self.send(10, 0, 1, ones(32), dtype=BF16)
+        self.send(10, 0, 1, fp8_payload(rng, E4M3, 65), dtype=E4M3)
+        self.send(10, 0, 1, fp8_payload(rng, E4M3, 64), dtype=E4M3)
+        # chunk 1 is E5M2, and a BF16 chunk of the same bytes refuses FP8
+        self.send(10, 1, 1, fp8_payload(rng, E5M2, 96), dtype=E5M2)
+        self.send(10, 1, 0, fp8_payload(rng, E4M3, 96), dtype=E4M3)
+        self.send(10, 1, 0, fp8_payload(rng, E5M2, 96), dtype=E5M2)
+        await self.drained(300)
+        await self.create(11, children=2, window_log2=1, quota=2)
+        self.send(11, 0, 0, ones(48), dtype=BF16)
+        self.send(11, 0, 1, fp8_payload(rng, E5M2, 96), dtype=E5M2)
+        self.send(11, 0, 1, ones(48), dtype=BF16)
+        await self.drained(300)
+        await self.settle()
+
+        expected = [(10, 0, 1, 0), (10, 0, 1, 1), (10, 0, 1, 2), (10, 1, 0, 0), (11, 0, 1, 0)]
+        for group, seq, child, index in expected:
+            self.expect_reason(group, seq, child, regs.MISMATCH, index)
+        count = await self.csr.read32(regs.drop_count(regs.MISMATCH))
+        if count != len(expected):
+            raise TestFailure(f"DROP_COUNT[MISMATCH] = {count}, expected {len(expected)}")
+        for group, seq in ((10, 0), (10, 1), (11, 0)):
+            if len(self.seen(group, seq, "down")) != 1:
+                raise TestFailure(f"g{group} s{seq} did not complete after its mismatches")

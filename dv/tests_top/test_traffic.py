@@ -21,13 +21,13 @@ class Traffic(SbrTest):
     check_events = False
 
     async def start_groups(self, groups, children, window_log2, quota, chunks, seed,
-                           first=0):
+                           first=0, dtype=arith.DT_BF16, length=1024):
         jobs = []
         for group in range(first, first + groups):
             cfg = await self.create(group, children=children, window_log2=window_log2,
                                     quota=quota)
             jobs.append(Job(self.traffic, group, cfg, chunks=chunks, seed=seed + group,
-                            dtype=arith.DT_BF16, length=1024))
+                            dtype=dtype, length=length))
         return jobs
 
     def check_latency(self, label):
@@ -40,33 +40,40 @@ class Traffic(SbrTest):
         return worst
 
 
-@pyuvm.test()
-class FullRate(Traffic):
-    """64 groups of 16 children, 1 KiB BF16, closed loop; chunks 8 on reuse released copies."""
+class FullRateRun(Traffic):
+    """64 groups of 16 children, closed loop; chunks 8 on reuse released copies."""
 
     timeout_cycles = 250_000
+    dtype = arith.DT_BF16
+    length = 1024
 
     async def body(self):
         cfg = self.config
         groups = min(64, cfg.groups)
         children = min(16, cfg.max_children)
         quota = cfg.slots // groups
-        jobs = await self.start_groups(groups, children, 2, quota, CHUNKS, seed=500)
+        jobs = await self.start_groups(groups, children, 2, quota, CHUNKS, seed=500,
+                                       dtype=self.dtype, length=self.length)
         for job in jobs:
             self.traffic.add(job)
         for job in jobs:
             job.start()
         # measure once the window is open everywhere, up to the last chunks
         await self.cycles(2000)
-        self.env.ingress.recording = True
+        ingress = self.env.ingress
+        ingress.recording = True
+        first_packet, first_cycle = ingress.accepted, cycle_now()
         total = groups * children * CHUNKS
-        while self.env.ingress.accepted < total * 0.85:
+        while ingress.accepted < total * 0.85:
             await self.cycles(500)
-        self.env.ingress.recording = False
-        offered, taken = self.env.ingress.samples
+        ingress.recording = False
+        packets, span = ingress.accepted - first_packet, cycle_now() - first_cycle
+        offered, taken = ingress.samples
         acceptance = taken / max(offered, 1)
         self.report("ingress acceptance", round(acceptance, 4))
-        self.report("cycles measured", offered)
+        self.report("cycles measured", span)
+        self.report("cycles with tvalid high", offered)
+        element_rate = self.element_rate(packets, span)
         for job in jobs:
             while not job.done.is_set():
                 await self.cycles(200)
@@ -74,15 +81,53 @@ class FullRate(Traffic):
         worst = self.check_latency("full rate")
         drops = sum([await self.csr.read32(regs.drop_count(r)) for r in range(1, 19)])
         self.report("drops", drops)
-        problems = []
-        if acceptance < ACCEPT_TARGET:
-            problems.append(f"ingress acceptance {acceptance:.4f} below {ACCEPT_TARGET}")
-        if worst > LATENCY_TARGET:
+        problems = self.rate_problems(acceptance, element_rate)
+        # The latency target is set at the default width; at 512 bits it is only reported.
+        if self.config.stream_bits == 1024 and worst > LATENCY_TARGET:
             problems.append(f"latency {worst} cycles above {LATENCY_TARGET}")
         if drops:
             problems.append(f"{drops} drops in a run that should have none")
         if problems:
             raise TestFailure("; ".join(problems))
+
+    def element_rate(self, packets, span):
+        """Elements taken per cycle, as a share of the 1 KiB BF16 packet rate."""
+        beat_bytes = self.config.beat_bytes
+        elements = self.length // arith.ELEMENT_BYTES[self.dtype]
+        bf16_packet_beats = 1 + -(-1024 // beat_bytes)
+        rate = packets * elements / max(span, 1)
+        share = rate * bf16_packet_beats / 512
+        self.report("packets measured", packets)
+        self.report("elements per cycle", round(rate, 3))
+        self.report("share of the BF16 element rate", round(share, 4))
+        return share
+
+    def rate_problems(self, acceptance, element_rate):
+        if acceptance < ACCEPT_TARGET:
+            return [f"ingress acceptance {acceptance:.4f} below {ACCEPT_TARGET}"]
+        return []
+
+
+@pyuvm.test()
+class FullRate(FullRateRun):
+    """1 KiB BF16 contributions: ingress acceptance and latency."""
+
+
+@pyuvm.test()
+class FullRateFp8(FullRateRun):
+    """512-byte E4M3 contributions: element rate and latency."""
+
+    timeout_cycles = 400_000
+    dtype = arith.DT_FP8_E4M3
+    length = 512
+
+    def rate_problems(self, acceptance, element_rate):
+        # An FP8 beat holds two datapath rows, so ingress is held back by design and
+        # the target is the element rate. It is set at the default width only.
+        if self.config.stream_bits == 1024 and element_rate < ACCEPT_TARGET:
+            return [f"element rate {element_rate:.4f} of the BF16 rate, below "
+                    f"{ACCEPT_TARGET}"]
+        return []
 
 
 @pyuvm.test()
