@@ -12,7 +12,8 @@ from the first review, rows R2-1 to R2-6 from the second, and rows R3-1 to
 R3-10 from the review of chunk identity and of the questions the
 specification had left open. Rows DR-16 and DR-17 come from the review of the
 flops at the aggregation buffer's macro pins, which lengthened the
-read-modify-write loop to seven cycles.
+read-modify-write loop to seven cycles. Rows DR-18 to DR-21 come from the
+review of FP8 inputs.
 
 .. list-table::
    :header-rows: 1
@@ -335,3 +336,49 @@ read-modify-write loop to seven cycles.
      - ``test_traffic`` IsolatedLatency and ``test_review_latency``
        LastChildLatency at the ``full`` and ``narrow`` builds,
        ``test_schedule`` BuilderAfterLastWrite
+   * - DR-18
+     - Sixteen children sent 512-byte E4M3 contributions back to back at the
+       default build. Each packet is five beats but eight datapath cycles, so
+       the payload FIFO filled with beats worth two rows each. With ten FP8
+       beats ahead of the last one, the first result beat left about 52 to 55
+       cycles after the last beat. The last header also arrives only four
+       beats before the last beat, so its decision lands four cycles later
+       than for BF16.
+     - high
+     - Ingress admits payload beats by row credits, an FP8 beat taking two,
+       so the backlog in cycles is that of BF16. The FP8 budget was redone at
+       about 43 to 46 cycles. The rate target for FP8 is stated as the BF16
+       element rate, because ingress is held back by the datapath.
+     - ``test_traffic`` FullRateFp8 at the ``full`` build, with the 512-bit
+       figures reported from the ``narrow`` build
+   * - DR-19
+     - An E5M2 packet declared 512 bytes (eight rows, four beats) and ended
+       on payload beat 1. Padding counted in rows gave four poisoned entries
+       while the accumulator popped one entry per two rows, so two entries
+       became rows of the next packet of another group, and every later
+       packet was out of step until reset. A 320-byte packet with one beat
+       delivered left one extra entry.
+     - high
+     - Every count that moves payload FIFO entries is in beats. An FP8 pad
+       beat poisons both of its rows, dropped payloads are discarded by
+       beats, and every entry carries a last-beat flag that the accumulator
+       checks by assertion against the packet's last row.
+     - ``test_fp8`` EarlyLast
+   * - DR-20
+     - A sum below -464 narrowed to 0xFF at the root, which its own workers
+       received, while an inner engine widened its parent's 0xFF to the
+       positive canonical NaN and sent 0x7F, so E4M3 NaN bytes differed with
+       tree depth.
+     - low
+     - Every NaN the engine sends is its canonical NaN, 0x7F in E4M3 and
+       0x7E in E5M2, whatever the sign of the value that overflowed.
+     - ``test_fp8`` NegativeOverflow
+   * - DR-21
+     - SoftFloat has no 8-bit formats, so a model that converted FP8 with
+       ml-dtypes had nothing to check its rounding against.
+     - low
+     - The model widens and narrows FP8 with its own exact rounding code,
+       and ml-dtypes checks every FP8 conversion it makes. Where ml-dtypes
+       gives a NaN of the other sign, NaN is compared with NaN.
+     - model tests ``test_fp8_widen_all_codes`` and
+       ``test_fp8_narrow_boundaries`` in ``dv/sbr_model/test_arith.py``

@@ -10,8 +10,8 @@ forwarding pipeline of a switch. The workers of a training job, and at upper
 levels the engines below, are the children of a reduction group. Each child
 sends one contribution per gradient
 chunk, and the engine combines the contributions of every child with sum, min
-or max over FP32, BF16, FP16 or INT32 values. At the root of a job's tree the
-result is sent down once to a multicast group. At an inner node the partial
+or max over FP32, BF16, FP16, FP8 or INT32 values. At the root of a job's tree
+the result is sent down once to a multicast group. At an inner node the partial
 result is sent up to the parent engine, and the parent's result is sent down
 when it arrives.
 
@@ -99,9 +99,10 @@ row width    LANES x 39 bits        2496       1248
 
 A slot is ``ROWS`` buffer rows. A row holds ``LANES`` FP32 words, each with 7
 SECDED check bits. The largest payload (1,024 bytes) fills exactly ``ROWS``
-beats. Slot and group numbers are 10 bits wide in registers and event records
-in every build. A smaller build uses the low bits and reads the others as
-zero.
+beats. The largest FP8 payload (512 bytes) fills the same ``ROWS`` rows in
+``ROWS / 2`` beats. Slot and group numbers are 10 bits wide in registers and
+event records in every build. A smaller build uses the low bits and reads the
+others as zero.
 
 
 3  Ports
@@ -188,7 +189,7 @@ Bits     Field      Width  Values
 =======  =========  =====  ===============================================================
 3:0      version    4      1
 7:4      opcode     4      0 SUM, 1 MIN, 2 MAX
-11:8     dtype      4      0 FP32, 1 BF16, 2 FP16, 3 INT32 (4 FP8_E4M3 and 5 FP8_E5M2 reserved)
+11:8     dtype      4      0 FP32, 1 BF16, 2 FP16, 3 INT32, 4 FP8 E4M3, 5 FP8 E5M2
 12       R          1      result going down from a parent
 13       T          1      retransmission by a worker, copy or re-send by an engine
 14       N          1      notification, set only by an engine
@@ -202,27 +203,35 @@ Bits     Field      Width  Values
 =======  =========  =====  ===============================================================
 
 A group number, epoch and chunk sequence are the same at every engine of one
-job's tree. The element size is 4 bytes for FP32 and INT32 and 2 bytes for
-BF16 and FP16.
+job's tree. The element size is 4 bytes for FP32 and INT32, 2 bytes for
+BF16 and FP16, and 1 byte for FP8 E4M3 and E5M2, which are the OCP 8-bit
+floating-point formats (section 7).
 
 4.3  Payload and Lane Mapping
 -----------------------------
 
 Payload byte *b* of a packet is byte ``b mod BEAT_BYTES`` of payload beat
-``b / BEAT_BYTES``, and payload beat *k* updates buffer row *k* of the slot.
-Elements are little-endian and packed from byte 0. The mapping of elements to
-accumulator lanes is given below.
+``b / BEAT_BYTES``. Elements are little-endian and packed from byte 0.
+Payload beat *k* updates buffer row *k* of the slot, except for FP8, where one
+beat carries two rows. The mapping of elements to buffer rows and accumulator
+lanes is given below.
 
-============  ==================================  ==================================
-Type          Element i of payload beat k         Lanes used
-============  ==================================  ==================================
-BF16, FP16    tdata[16i+15:16i] to lane i         0 to LANES-1
-FP32, INT32   tdata[32i+31:32i] to lane i         0 to LANES/2-1
-============  ==================================  ==================================
+============  ============================================  ======================
+Type          Element i of payload beat k                   Row and lane
+============  ============================================  ======================
+FP32, INT32   tdata[32i+31:32i], i below LANES/2            row k, lane i
+BF16, FP16    tdata[16i+15:16i], i below LANES              row k, lane i
+FP8           tdata[8i+7:8i], i below LANES (low half)      row 2k, lane i
+FP8           tdata[8i+7:8i], i from LANES (high half)      row 2k+1, lane i-LANES
+============  ============================================  ======================
 
-Element *i* of beat *k* is element ``k x LANES + i`` (16-bit types) or
-``k x LANES/2 + i`` (32-bit types) of the chunk. Lanes and bytes past the
-declared length take part in no result.
+Element *e* of a chunk is therefore in row ``e / LANES`` and lane
+``e mod LANES`` for the 16-bit and FP8 types, and in row ``e / (LANES/2)`` and
+lane ``e mod (LANES/2)`` for the 32-bit types. An FP8 packet of *n* bytes has
+``ceil(n / LANES)`` rows and ``ceil(n / BEAT_BYTES)`` payload beats, so the
+high half of its last beat carries no row when the row count is odd. Results
+are packed with the same mapping. Lanes and bytes past the declared length
+take part in no result.
 
 4.4  Egress Framing
 -------------------
@@ -405,9 +414,10 @@ Codes 4, 5 and 6 appear only in unicast notifications.
 7  Arithmetic
 =============
 
-Every slot holds FP32 or INT32 words. BF16 and FP16 inputs are widened
-exactly to FP32, one value per lane. Subnormal FP16 inputs are normalized and
-every NaN input becomes the canonical quiet NaN ``0x7FC00000``. FP32 and
+Every slot holds FP32 or INT32 words. BF16, FP16, E4M3 and E5M2 inputs are
+widened exactly to FP32, one value per lane. Subnormal FP16, E4M3 and E5M2
+inputs are normalized, E5M2 infinities stay infinities, and every NaN input
+becomes the canonical quiet NaN ``0x7FC00000``. FP32 and
 INT32 inputs are stored unchanged, except that every FP32 NaN is replaced by
 ``0x7FC00000``. The first contribution of a chunk overwrites the slot, and
 every further one is combined with the stored value, so the result of a chunk
@@ -436,10 +446,33 @@ its partial before sending it up, and its parent widens it again, so every
 level of a tree rounds once. A parent's result passes through an inner engine
 unchanged apart from NaN canonicalization.
 
+The two FP8 formats are listed below. Both have subnormals.
+
+======  ====  ====================  ==============  =================  ===========
+Format  Bias  Largest finite        Infinity        NaN codes          NaN sent
+======  ====  ====================  ==============  =================  ===========
+E4M3    7     448 (0x7E, 0xFE)      none            0x7F, 0xFF         0x7F
+E5M2    15    57,344 (0x7B, 0xFB)   0x7C, 0xFC      0x7D to 0x7F,      0x7E
+                                                    0xFD to 0xFF
+======  ====  ====================  ==============  =================  ===========
+
+Results of FP8 chunks are narrowed from FP32 with round to nearest even and do
+not saturate. An E4M3 value that rounds above 448 in magnitude (above 464,
+because the tie at 464 rounds to 448), and an infinity of either sign, become
+NaN. An E5M2
+value that rounds above 57,344 in magnitude (61,440 and above) becomes an
+infinity of its sign. Subnormal results are kept and underflow gives a zero of
+the same sign. Every NaN is sent as ``0x7F`` (E4M3) or ``0x7E`` (E5M2),
+whatever its sign, so an inner engine that widens its parent's result and
+narrows it again sends its workers the same bytes as the root sends its own.
+Upward partials, upward re-sends, downward results and unicast copies are all
+narrowed from the slot's FP32 words in this way.
+
 The rows of a packet are combined with the slot in a read-modify-write loop
-over a buffer of four banks, one row per cycle. Two accumulations of one row
-are always a multiple of four cycles apart, and the write of an accumulation
-reaches the buffer eight cycles after its read. An accumulation four cycles
+over a buffer of four banks, one row per cycle. An FP8 beat is presented to
+the lanes on two consecutive cycles, low half first. Two accumulations of one
+row are always a multiple of four cycles apart, and the write of an
+accumulation reaches the buffer eight cycles after its read. An accumulation four cycles
 behind another on the same row therefore takes its operand from the adder
 output and ignores its own read data and check bits. An accumulation eight or
 more cycles behind reads the stored word. A result row is read only after the
@@ -703,8 +736,9 @@ Code  Name                 Cause                                                
 ====  ===================  ===========================================================  ===============
 1     BAD_VERSION          version is not 1                                             none
 2     BAD_OPCODE           opcode above 2                                               GRP_DROPS
-3     BAD_DTYPE            dtype above 3, including the reserved FP8 codes              GRP_DROPS
-4     BAD_LENGTH           length 0, above 1024, or not a multiple of the element size  GRP_DROPS
+3     BAD_DTYPE            dtype above 5                                                GRP_DROPS
+4     BAD_LENGTH           length 0, above 1024 (above 512 for FP8), or not a           GRP_DROPS
+                           multiple of the element size
 5     BAD_FLAGS            N set, or bit 15 set                                         GRP_DROPS
 6     GROUP_RANGE          group not below GROUPS                                       none
 7     GROUP_FREE           group FREE                                                   none
@@ -723,7 +757,9 @@ Code  Name                 Cause                                                
                            parent's result
 ====  ===================  ===========================================================  ===============
 
-A drop counts in ``GRP_DROPS`` of the group named in the header when the
+E4M3 and E5M2 are two data types, so a contribution in one FP8 format to a
+chunk of the other is dropped as MISMATCH. A drop counts in ``GRP_DROPS`` of
+the group named in the header when the
 version is 1 and the group is below ``GROUPS`` and not FREE, and never for
 RETRANSMIT_ANSWERED, which is a normal event. ``GRP_RETRANSMITS`` counts every
 header of the group that has T set or is dropped as RETRANSMIT_ANSWERED, once
@@ -769,11 +805,16 @@ Framing is checked for every packet whose header is accepted into a slot, on
 the beat where its declared length ends (beat ``P``). A packet that has
 ``tlast`` there is well framed. Two errors are possible:
 
-* No ``tlast`` on beat ``P``. The row of beat ``P`` is written as a poisoned
-  row, and beats after beat ``P`` are discarded up to and including
+* No ``tlast`` on beat ``P``. The rows of beat ``P`` are written as poisoned
+  rows, and beats after beat ``P`` are discarded up to and including
   ``tlast``.
-* ``tlast`` before beat ``P``, including on the header beat. The missing rows
-  are written as poisoned rows, and the next beat is a header.
+* ``tlast`` before beat ``P``, including on the header beat. The rows of the
+  missing beats are written as poisoned rows, and the next beat is a header.
+
+Both cases are counted in beats, and an FP8 beat stands for its two rows (one
+when it is the last beat of an odd row count). The packets that follow are
+therefore taken in step whatever the type and row count of the packet in
+error.
 
 In both cases the chunk is aborted with a FRAMING notification and never
 completes, ``FRAMING_ERRORS`` and the group's ``GRP_ERRORS`` are incremented,
@@ -1405,6 +1446,13 @@ The targets below are measured by the tests at the default build
    * - at most 48 cycles from the last beat of the last contribution of a
        chunk to the first beat of its result
      - the same traffic, for every chunk
+   * - FP8 elements taken at no less than 97% of the BF16 element rate, which
+       is one 512-element packet per 9 cycles
+     - 512-byte E4M3 contributions from 16 children in each of 64 active
+       groups, otherwise as above
+   * - at most 48 cycles from the last beat of the last contribution of a
+       chunk to the first beat of its result
+     - the same FP8 traffic, for every chunk
    * - at most 2% fewer contributions accepted per cycle, and no packet lost,
        in the untouched groups
      - the same traffic while 100 reconfiguration commands run on other
@@ -1418,10 +1466,20 @@ The targets below are measured by the tests at the default build
    * - header decision lag at most 104 cycles
      - the one-row traffic above, under the conditions of section 15.1
 
-The latency target applies at the default 1,024-bit stream. At
+The datapath takes ``LANES`` elements per cycle for every type. A 512-byte
+FP8 packet is five beats at 1,024 bits but eight rows, so FP8 traffic at full
+rate is limited by the datapath, and ingress holds ``s_axis_tready`` low
+until room for the next rows frees up. This is backpressure from the
+datapath, not a wait for a slot, and no contribution is dropped for it. For
+FP8 the rate target is therefore stated in elements rather than in
+``s_axis_tready`` cycles. Ingress keeps no more rows waiting for the datapath
+than at the BF16 rate, so the latency target holds for FP8 too, although the
+last header of an FP8 chunk arrives only four beats before its last beat.
+
+The latency and FP8 rate targets apply at the default 1,024-bit stream. At
 ``STREAM_BITS = 512`` a result has 16 rows, which the result builder reads one
-per cycle, so the figure there is up to eight cycles higher. It is measured
-and reported at that width but not held to 48 cycles.
+per cycle, so the latency there is up to eight cycles higher. Both figures
+are measured and reported at that width but not held to a target.
 
 Groups are isolated from each other only while the quotas of the running
 groups sum to at most ``SLOTS``. A group at full rate holds ``W + 1`` slots,

@@ -204,6 +204,20 @@
 #define SBR_ST_BAD_ARG                5u
 
 /* ----------------------------------------------------------------------------
+ * Data types (dtype field of the aggregation header) and payload limits
+ * ------------------------------------------------------------------------- */
+
+#define SBR_DTYPE_FP32                0u
+#define SBR_DTYPE_BF16                1u
+#define SBR_DTYPE_FP16                2u
+#define SBR_DTYPE_INT32               3u
+#define SBR_DTYPE_FP8_E4M3            4u
+#define SBR_DTYPE_FP8_E5M2            5u
+
+#define SBR_MAX_PAYLOAD_BYTES         1024u
+#define SBR_MAX_FP8_PAYLOAD_BYTES     512u
+
+/* ----------------------------------------------------------------------------
  * Drop reasons (index of DROP_COUNT)
  * ------------------------------------------------------------------------- */
 
