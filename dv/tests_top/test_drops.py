@@ -2,30 +2,25 @@
 # test_drops.py : header drop reasons, mismatch and framing errors
 # ============================================================================
 
-import ml_dtypes
 import numpy as np
 import pyuvm
 
 from sbr_model import arith, regs
 from tb.base import SbrTest
 from tb.bench import TestFailure
+from tb.traffic import fp8_codes
 
 BF16 = arith.DT_BF16
 E4M3 = arith.DT_FP8_E4M3
 E5M2 = arith.DT_FP8_E5M2
-FP8_NUMPY = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2}
 
 
 def ones(count):
     return b"\x80\x3f" * count
 
 
-def fp8_payload(rng, dtype, length, every_code=False):
-    """Random FP8 bytes: rounded normal values, or any of the 256 codes."""
-    if every_code:
-        return rng.integers(0, 256, size=length, dtype=np.uint8).tobytes()
-    values = rng.standard_normal(length).astype(np.float32) * np.float32(4.0)
-    return values.astype(FP8_NUMPY[dtype]).tobytes()
+def fp8_payload(rng, dtype, length, special=0.0):
+    return fp8_codes(rng, dtype, length, special).tobytes()
 
 
 @pyuvm.test()
@@ -280,7 +275,8 @@ class Fp8Lengths(SbrTest):
         for seq, length in enumerate(lengths):
             for child in (0, 1):
                 for group, dtype in groups.items():
-                    payload = fp8_payload(rng, dtype, length, every_code=(seq + child) % 3 == 0)
+                    special = 0.5 if (seq + child) % 3 == 0 else 0.0
+                    payload = fp8_payload(rng, dtype, length, special)
                     self.send(group, seq, child, payload, dtype=dtype)
                 # a 16-bit packet after the FP8 ones finds the stream in step
                 self.send(9, seq, child, ones(16 + 16 * seq))
