@@ -592,6 +592,20 @@ module sbr_accum_ctrl
 
   assign held = (DecCountW + 1)'(dec_count) + (DecCountW + 1)'(cur_valid);
 
+  // FP8 rows alternate low and high halves of one beat
+  logic low_open;
+  logic high_due;
+
+  assign high_due = is_fp8(cur.dtype) && cur_row[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_open <= 1'b0;
+    end else if (take) begin
+      low_open <= !row_high && !row_last && is_fp8(cur.dtype);
+    end
+  end
+
   always_comb begin
     tag_busy = '0;
     for (int t = 0; t < Contexts; t++) begin
@@ -641,7 +655,18 @@ module sbr_accum_ctrl
 
   a_frame_err_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) take && row_frame_err |-> row_last);
+
+  a_last_row_from_last_entry :
   assert property (@(posedge clk) disable iff (!rst_n) take && row_last |-> row_entry_last);
+
+  a_high_after_low :
+  assert property (@(posedge clk) disable iff (!rst_n) take && row_high |-> low_open);
+
+  a_low_then_high :
+  assert property (@(posedge clk) disable iff (!rst_n) take && low_open |-> row_high);
+
+  a_high_on_odd_row :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> row_high == high_due);
 
   a_accepted_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,6 +45,7 @@ module sbr_accum_lanes
   localparam int DataW = CFG.STREAM_BITS;
   localparam int WideLanes = Lanes / 2;
   localparam int HalfW = 16;
+  localparam int ByteW = 8;
   localparam int CopyLanes = 2;
   localparam int Copies = (Lanes + CopyLanes - 1) / CopyLanes;
 
@@ -89,21 +90,40 @@ module sbr_accum_lanes
   // Operand widening
   // ==========================================================================
 
+  // FP8 lanes read byte lane of the low half, where a high row was moved at its take
   logic              half_type;
+  logic              byte_type;
   logic [WORD_W-1:0] idle_value;
   logic [WORD_W-1:0] operand_d  [Lanes];
   logic [WORD_W-1:0] operand_x  [Lanes];
 
-  assign half_type  = (d_dtype == DT_BF16) || (d_dtype == DT_FP16);
+  assign half_type  = is_half(d_dtype);
+  assign byte_type  = is_fp8(d_dtype);
   assign idle_value = idle_operand(d_opcode, d_dtype, d_overwrite);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_operand
     logic [WORD_W-1:0] raw;
 
     if (lane < WideLanes) begin : g_wide
-      assign raw = half_type ? WORD_W'(data_d[lane*HalfW+:HalfW]) : data_d[lane*WORD_W+:WORD_W];
+      always_comb begin
+        if (byte_type) begin
+          raw = WORD_W'(data_d[lane*ByteW+:ByteW]);
+        end else if (half_type) begin
+          raw = WORD_W'(data_d[lane*HalfW+:HalfW]);
+        end else begin
+          raw = data_d[lane*WORD_W+:WORD_W];
+        end
+      end
     end else begin : g_upper
-      assign raw = half_type ? WORD_W'(data_d[lane*HalfW+:HalfW]) : idle_value;
+      always_comb begin
+        if (byte_type) begin
+          raw = WORD_W'(data_d[lane*ByteW+:ByteW]);
+        end else if (half_type) begin
+          raw = WORD_W'(data_d[lane*HalfW+:HalfW]);
+        end else begin
+          raw = idle_value;
+        end
+      end
     end
 
     sbr_widen u_widen (

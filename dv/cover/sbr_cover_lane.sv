@@ -36,6 +36,25 @@ module sbr_cover_lane
   c_negative_zero_bf16 : cover property (@(posedge clk) disable iff (!rst_n) negative_zero_in && (dtype == DT_BF16));
   c_negative_zero_fp16 : cover property (@(posedge clk) disable iff (!rst_n) negative_zero_in && (dtype == DT_FP16));
 
+  // FP8 inputs, classed by the exponent that exact widening gives them
+  logic fp8_e4m3_in;
+  logic fp8_e5m2_in;
+  logic e4m3_subnormal_in;
+  logic e5m2_subnormal_in;
+
+  assign fp8_e4m3_in       = in_valid && (dtype == DT_FP8_E4M3);
+  assign fp8_e5m2_in       = in_valid && (dtype == DT_FP8_E5M2);
+  assign e4m3_subnormal_in = fp8_e4m3_in && (operand[30:23] inside {[8'd118 : 8'd120]});
+  assign e5m2_subnormal_in = fp8_e5m2_in && (operand[30:23] inside {[8'd111 : 8'd112]});
+
+  c_widened_e4m3       : cover property (@(posedge clk) disable iff (!rst_n) fp8_e4m3_in);
+  c_widened_e5m2       : cover property (@(posedge clk) disable iff (!rst_n) fp8_e5m2_in);
+  c_subnormal_e4m3     : cover property (@(posedge clk) disable iff (!rst_n) e4m3_subnormal_in);
+  c_subnormal_e5m2     : cover property (@(posedge clk) disable iff (!rst_n) e5m2_subnormal_in);
+  c_nan_e4m3           : cover property (@(posedge clk) disable iff (!rst_n) nan_in && fp8_e4m3_in);
+  c_nan_e5m2           : cover property (@(posedge clk) disable iff (!rst_n) nan_in && fp8_e5m2_in);
+  c_infinity_e5m2      : cover property (@(posedge clk) disable iff (!rst_n) infinity_in && fp8_e5m2_in);
+
   // Infinities of opposite sign meet in a sum
   c_infinity_difference : cover property (@(posedge clk) disable iff (!rst_n)
       infinity_in && !overwrite && (opcode == RED_SUM) && (stored[30:0] == 31'h7F80_0000) &&

@@ -1,8 +1,10 @@
 # ============================================================================
-# test_widen.py : sbr_widen against NumPy and ml-dtypes
+# test_widen.py : sbr_widen against NumPy, SoftFloat and ml-dtypes
 # ============================================================================
 
+import math
 import random
+import struct
 from pathlib import Path
 
 import cocotb
@@ -16,11 +18,17 @@ TYPE_FP32 = 0
 TYPE_BF16 = 1
 TYPE_FP16 = 2
 TYPE_INT32 = 3
+TYPE_FP8_E4M3 = 4
+TYPE_FP8_E5M2 = 5
 QUIET_NAN = 0x7FC00000
 
 # ----------------------------------------------------------------------------
 # Reference
 # ----------------------------------------------------------------------------
+
+
+def as_float(bits):
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
 
 
 def canonical(bits):
@@ -33,6 +41,14 @@ def widen_all(dtype):
     patterns = np.arange(1 << 16, dtype=np.uint32).astype(np.uint16)
     half_type = ml_dtypes.bfloat16 if dtype == TYPE_BF16 else np.float16
     wide = patterns.view(half_type).astype(np.float32).view(np.uint32)
+    return [canonical(int(bits)) for bits in wide]
+
+
+def widen_all_fp8(dtype):
+    """FP32 bits of every 8-bit pattern of the type."""
+    patterns = np.arange(1 << 8, dtype=np.uint32).astype(np.uint8)
+    byte_type = ml_dtypes.float8_e4m3fn if dtype == TYPE_FP8_E4M3 else ml_dtypes.float8_e5m2
+    wide = patterns.view(byte_type).astype(np.float32).view(np.uint32)
     return [canonical(int(bits)) for bits in wide]
 
 
@@ -80,6 +96,57 @@ async def every_bf16(dut):
     await check_every_pattern(dut, TYPE_BF16, "BF16")
 
 
+# Field widths and bias of each format, its NaN and infinity codes and its largest finite value
+FP8_FORMATS = {
+    TYPE_FP8_E4M3: (4, 3, 7, {0x7F, 0xFF}, set(), 448.0),
+    TYPE_FP8_E5M2: (5, 2, 15, {0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF}, {0x7C, 0xFC}, 57344.0),
+}
+
+
+def decode_fp8(dtype, code):
+    """FP32 bits of one FP8 code from its fields, as a second reference."""
+    exp_bits, frac_bits, bias, nan_codes, infinity_codes, _ = FP8_FORMATS[dtype]
+    sign = -1.0 if code & 0x80 else 1.0
+    exponent = (code >> frac_bits) & ((1 << exp_bits) - 1)
+    fraction = code & ((1 << frac_bits) - 1)
+    if code in nan_codes:
+        return QUIET_NAN
+    if code in infinity_codes:
+        value = sign * math.inf
+    elif exponent == 0:
+        value = sign * math.ldexp(fraction, 1 - bias - frac_bits)
+    else:
+        value = sign * math.ldexp((1 << frac_bits) + fraction, exponent - bias - frac_bits)
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+async def check_every_fp8_code(dut, dtype, name):
+    rng = random.Random(SEED + dtype)
+    expected = widen_all_fp8(dtype)
+    largest = FP8_FORMATS[dtype][5]
+    finite = [as_float(bits) for bits in expected if (bits & 0x7F800000) != 0x7F800000]
+    assert max(finite) == largest and min(finite) == -largest, f"{name} range"
+    for code in range(1 << 8):
+        want = expected[code]
+        assert decode_fp8(dtype, code) == want, f"references differ at {code:02x}"
+        # Upper input bits must not matter for FP8 types
+        for upper in (0, 0xFFFFFF, rng.getrandbits(24)):
+            got = await widen(dut, dtype, upper << 8 | code)
+            assert got == want, \
+                f"{name} {code:02x} under {upper:06x}: got {got:08x}, expected {want:08x}"
+    dut._log.info("%s codes checked: %d", name, 1 << 8)
+
+
+@cocotb.test()
+async def every_fp8_e4m3(dut):
+    await check_every_fp8_code(dut, TYPE_FP8_E4M3, "E4M3")
+
+
+@cocotb.test()
+async def every_fp8_e5m2(dut):
+    await check_every_fp8_code(dut, TYPE_FP8_E5M2, "E5M2")
+
+
 @cocotb.test()
 async def pass_through(dut):
     rng = random.Random(SEED + 7)
@@ -120,4 +187,4 @@ def test_widen():
         results_xml=str(build / "results.xml"),
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 3 and failed == 0
+    assert total == 5 and failed == 0

@@ -8,6 +8,8 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
+import ml_dtypes
+import numpy as np
 import softfloatpy as sf
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -17,6 +19,8 @@ QUIET_NAN = 0x7FC00000
 SEED = 0x1A4E
 OP_SUM, OP_MIN, OP_MAX = 0, 1, 2
 TYPE_FP32, TYPE_BF16, TYPE_FP16, TYPE_INT32 = 0, 1, 2, 3
+TYPE_FP8_E4M3, TYPE_FP8_E5M2 = 4, 5
+TYPES = 6
 MASK32 = 0xFFFFFFFF
 
 # ----------------------------------------------------------------------------
@@ -85,7 +89,33 @@ INT_SPECIALS = [
 ]
 
 
+def widened_fp8(byte_type):
+    """Every code of an FP8 format as the lane sees it, widened to FP32 by ml-dtypes."""
+    codes = np.arange(1 << 8, dtype=np.uint32).astype(np.uint8)
+    wide = codes.view(byte_type).astype(np.float32).view(np.uint32)
+    return [QUIET_NAN if is_nan(int(bits)) else int(bits) for bits in wide]
+
+
+FP8_WIDENED = {
+    TYPE_FP8_E4M3: widened_fp8(ml_dtypes.float8_e4m3fn),
+    TYPE_FP8_E5M2: widened_fp8(ml_dtypes.float8_e5m2),
+}
+
+# Stored words an FP8 chunk can hold: FP8 values, sums of them and the special results
+FP8_STORED = [
+    0x00000000, 0x80000000, 0x3B000000, 0xBB000000, 0x43E00000, 0xC3E00000, 0x47600000,
+    0xC7600000, 0x47E00000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x37800000, 0x3F800000,
+]
+
+
 def pick_value(rng, dtype):
+    if dtype in FP8_WIDENED:
+        roll = rng.random()
+        if roll < 0.6:
+            return rng.choice(FP8_WIDENED[dtype])
+        if roll < 0.8:
+            return rng.choice(FP8_STORED)
+        return rng.getrandbits(1) << 31 | rng.randint(110, 145) << 23 | rng.getrandbits(23)
     roll = rng.random()
     specials = INT_SPECIALS if dtype == TYPE_INT32 else FLOAT_SPECIALS
     if roll < 0.25:
@@ -101,7 +131,7 @@ def pick_value(rng, dtype):
 def make_operations(rng, count):
     operations = []
     for _ in range(count):
-        dtype = rng.randrange(4)
+        dtype = rng.randrange(TYPES)
         opcode = rng.randrange(3)
         overwrite = int(rng.random() < 0.1)
         stored = pick_value(rng, dtype)
@@ -198,13 +228,31 @@ async def back_to_back_types(dut):
     rng = random.Random(SEED + 1)
     operations = []
     for index in range(6000):
-        dtype = index % 4
-        opcode = (index // 4) % 3
+        dtype = index % TYPES
+        opcode = (index // TYPES) % 3
         operations.append((opcode, dtype, int(index % 7 == 0), pick_value(rng, dtype),
                            pick_value(rng, dtype), index % 2))
     checked = await run_operations(dut, operations, rng, fill=1.0)
     assert checked == len(operations)
     dut._log.info("back-to-back operations checked: %d", checked)
+
+
+@cocotb.test()
+async def every_fp8_operand(dut):
+    """Every widened code of both FP8 formats against each stored word, for every operation."""
+    await start(dut)
+    rng = random.Random(SEED + 3)
+    operations = []
+    for dtype, operands in FP8_WIDENED.items():
+        for opcode in (OP_SUM, OP_MIN, OP_MAX):
+            for stored in FP8_STORED:
+                for operand in operands:
+                    operations.append((opcode, dtype, 0, stored, operand, 0))
+        for operand in operands:
+            operations.append((rng.randrange(3), dtype, 1, rng.choice(FP8_STORED), operand, 0))
+    checked = await run_operations(dut, operations, rng, fill=0.9)
+    assert checked == len(operations)
+    dut._log.info("FP8 operations checked: %d", checked)
 
 
 @cocotb.test()
@@ -262,4 +310,4 @@ def test_lane():
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 3 and failed == 0
+    assert total == 4 and failed == 0
