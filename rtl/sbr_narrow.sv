@@ -1,5 +1,5 @@
 // ============================================================================
-// sbr_narrow.sv : FP32 results rounded to BF16 or FP16
+// sbr_narrow.sv : FP32 results rounded to BF16, FP16 or FP8
 // ============================================================================
 
 module sbr_narrow
@@ -87,6 +87,105 @@ module sbr_narrow
   end
 
   // ==========================================================================
+  // FP8
+  // ==========================================================================
+
+  // Both formats share one structure: a normal base, a subnormal frame that
+  // moves right by the distance below the smallest normal, and one increment.
+  // Overflow is decided from the exponent and the top fraction bits beside the
+  // increment, so it never waits for the carry.
+  localparam logic [7:0] E4m3ToSingleBias = 8'd120;
+  localparam logic [7:0] E4m3MinNormalExp = 8'd121;
+  localparam logic [7:0] E4m3TopExp = 8'd135;
+  localparam logic [7:0] E5m2ToSingleBias = 8'd112;
+  localparam logic [7:0] E5m2MinNormalExp = 8'd113;
+  localparam logic [7:0] E5m2TopExp = 8'd142;
+  localparam logic [7:0] E4m3Nan = 8'h7F;
+  localparam logic [7:0] E5m2Nan = 8'h7E;
+  localparam logic [6:0] E5m2Inf = 7'h7C;
+  localparam int Fp8ShiftW = 3;
+  localparam int Fp8FrameW = 24 + 7;
+
+  // E4M3 normal range
+  logic [6:0] e4m3_normal_base;
+  logic       e4m3_normal_round_up;
+
+  assign e4m3_normal_base     = {4'(exp - E4m3ToSingleBias), frac[22:20]};
+  assign e4m3_normal_round_up = frac[19] && ((frac[18:0] != '0) || frac[20]);
+
+  // E4M3 subnormal range. A shift of 5 or more rounds to zero.
+  logic [          7:0] e4m3_sub_distance;
+  logic [Fp8ShiftW-1:0] e4m3_sub_shift;
+  logic [Fp8FrameW-1:0] e4m3_sub_frame;
+  logic [          6:0] e4m3_sub_base;
+  logic                 e4m3_sub_round_up;
+
+  assign e4m3_sub_distance = E4m3ToSingleBias - exp;
+  assign e4m3_sub_shift = (e4m3_sub_distance[7:Fp8ShiftW] != '0) ? '1 :
+      e4m3_sub_distance[Fp8ShiftW-1:0];
+  assign e4m3_sub_frame = {exp != '0, frac, 7'h00} >> e4m3_sub_shift;
+  assign e4m3_sub_base = {4'h0, e4m3_sub_frame[Fp8FrameW-1-:3]};
+  assign e4m3_sub_round_up = e4m3_sub_frame[Fp8FrameW-4]
+      && ((e4m3_sub_frame[Fp8FrameW-5:0] != '0) || e4m3_sub_frame[Fp8FrameW-3]);
+
+  // E4M3 result. Infinities land in the overflow case.
+  logic       e4m3_is_normal;
+  logic       e4m3_overflow;
+  logic [6:0] e4m3_magnitude;
+  logic [7:0] to_e4m3;
+
+  assign e4m3_is_normal = (exp >= E4m3MinNormalExp);
+  assign e4m3_overflow = (exp > E4m3TopExp) || ((exp == E4m3TopExp)
+      && ((frac[22:20] == 3'b111) || ((frac[22:20] == 3'b110) && e4m3_normal_round_up)));
+  assign e4m3_magnitude = (e4m3_is_normal ? e4m3_normal_base : e4m3_sub_base)
+      + 7'(e4m3_is_normal ? e4m3_normal_round_up : e4m3_sub_round_up);
+  assign to_e4m3 = (is_nan || e4m3_overflow) ? E4m3Nan : {sign, e4m3_magnitude};
+
+  // E5M2 normal range
+  logic [6:0] e5m2_normal_base;
+  logic       e5m2_normal_round_up;
+
+  assign e5m2_normal_base     = {5'(exp - E5m2ToSingleBias), frac[22:21]};
+  assign e5m2_normal_round_up = frac[20] && ((frac[19:0] != '0) || frac[21]);
+
+  // E5M2 subnormal range. A shift of 4 or more rounds to zero.
+  logic [          7:0] e5m2_sub_distance;
+  logic [Fp8ShiftW-1:0] e5m2_sub_shift;
+  logic [Fp8FrameW-1:0] e5m2_sub_frame;
+  logic [          6:0] e5m2_sub_base;
+  logic                 e5m2_sub_round_up;
+
+  assign e5m2_sub_distance = E5m2ToSingleBias - exp;
+  assign e5m2_sub_shift = (e5m2_sub_distance[7:Fp8ShiftW] != '0) ? '1 :
+      e5m2_sub_distance[Fp8ShiftW-1:0];
+  assign e5m2_sub_frame = {exp != '0, frac, 7'h00} >> e5m2_sub_shift;
+  assign e5m2_sub_base = {5'h00, e5m2_sub_frame[Fp8FrameW-1-:2]};
+  assign e5m2_sub_round_up = e5m2_sub_frame[Fp8FrameW-3]
+      && ((e5m2_sub_frame[Fp8FrameW-4:0] != '0) || e5m2_sub_frame[Fp8FrameW-2]);
+
+  // E5M2 result
+  logic       e5m2_is_normal;
+  logic       e5m2_overflow;
+  logic [6:0] e5m2_magnitude;
+  logic [7:0] to_e5m2;
+
+  assign e5m2_is_normal = (exp >= E5m2MinNormalExp);
+  assign e5m2_overflow = (exp > E5m2TopExp)
+      || ((exp == E5m2TopExp) && (frac[22:21] == 2'b11) && e5m2_normal_round_up);
+  assign e5m2_magnitude = (e5m2_is_normal ? e5m2_normal_base : e5m2_sub_base)
+      + 7'(e5m2_is_normal ? e5m2_normal_round_up : e5m2_sub_round_up);
+
+  always_comb begin
+    if (is_nan) begin
+      to_e5m2 = E5m2Nan;
+    end else if (e5m2_overflow) begin
+      to_e5m2 = {sign, E5m2Inf};
+    end else begin
+      to_e5m2 = {sign, e5m2_magnitude};
+    end
+  end
+
+  // ==========================================================================
   // Select
   // ==========================================================================
 
@@ -94,6 +193,8 @@ module sbr_narrow
     case (dtype)
       DT_BF16: value_out = {16'h0000, to_bf16};
       DT_FP16: value_out = {16'h0000, to_fp16};
+      DT_FP8_E4M3: value_out = {24'h000000, to_e4m3};
+      DT_FP8_E5M2: value_out = {24'h000000, to_e5m2};
       default: value_out = value_in;
     endcase
   end
