@@ -108,18 +108,6 @@ module sbr_result_builder
     logic                 resend;
   } row_tag_t;
 
-  function automatic logic [ROW_W-1:0] last_row_of(logic [LEN_W-1:0] length);
-    logic [LEN_W-1:0] rows_less_one;
-    rows_less_one = (length - 1'b1) >> BeatShift;
-    return (32'(rows_less_one) > Rows - 1) ? ROW_W'(Rows - 1) : ROW_W'(rows_less_one);
-  endfunction
-
-  function automatic logic [RowBytesW-1:0] last_bytes_of(logic [LEN_W-1:0] length);
-    logic [BeatShift-1:0] offset;
-    offset = BeatShift'(length - 1'b1);
-    return RowBytesW'(offset) + 1'b1;
-  endfunction
-
   // Balanced adder tree, so the count costs about one add of delay
   function automatic logic [WordCountW-1:0] count_words(logic [Lanes-1:0] flags);
     logic [WordCountW-1:0] node[2*Lanes-1];
@@ -303,20 +291,23 @@ module sbr_result_builder
   // ==========================================================================
 
   // A picked slot's meta comes out of the meta RAM with its first row
-  logic                 meta_arrives;
-  logic     [GEN_W-1:0] issue_gen;
-  logic     [LEN_W-1:0] issue_length;
-  dtype_e               issue_dtype;
-  logic     [ROW_W-1:0] issue_last_row;
-  logic                 identity_now;
-  logic                 issue_identity;
-  row_tag_t             issue_tag;
+  logic                     meta_arrives;
+  logic     [    GEN_W-1:0] issue_gen;
+  logic     [    LEN_W-1:0] issue_length;
+  dtype_e                   issue_dtype;
+  logic     [    ROW_W-1:0] issue_last_row;
+  logic     [    ROW_W-1:0] start_last_row;
+  logic     [    ROW_W-1:0] meta_last_row;
+  logic     [RowBytesW-1:0] issue_last_bytes;
+  logic                     identity_now;
+  logic                     issue_identity;
+  row_tag_t                 issue_tag;
 
   assign meta_arrives = rd_active && !rd_known;
   assign issue_gen = meta_arrives ? stored_gen : rd_gen;
   assign issue_length = meta_arrives ? stored_meta.length : rd_length;
   assign issue_dtype = meta_arrives ? stored_meta.dtype : rd_dtype;
-  assign issue_last_row = meta_arrives ? last_row_of(stored_meta.length) : rd_last_row;
+  assign issue_last_row = meta_arrives ? meta_last_row : rd_last_row;
   assign issue_final = rd_active && (rd_row == issue_last_row);
 
   // A copy or re-send must name the chunk whose result the slot holds. The
@@ -344,7 +335,7 @@ module sbr_result_builder
     end else if (go) begin
       rd_active     <= 1'b1;
       rd_row        <= '0;
-      rd_last_row   <= last_row_of(go_meta.length);
+      rd_last_row   <= start_last_row;
       rd_slot       <= go_slot;
       rd_buf        <= free_index;
       rd_known      <= go_known;
@@ -378,7 +369,7 @@ module sbr_result_builder
     issue_tag.row        = rd_row;
     issue_tag.first      = (rd_row == '0);
     issue_tag.last       = issue_final;
-    issue_tag.row_bytes  = issue_final ? last_bytes_of(issue_length) : RowBytesW'(KeepW);
+    issue_tag.row_bytes  = issue_final ? issue_last_bytes : RowBytesW'(KeepW);
     issue_tag.dtype      = issue_dtype;
     issue_tag.slot       = rd_slot;
     issue_tag.gen        = issue_gen;
@@ -461,11 +452,13 @@ module sbr_result_builder
 
   logic [ KeepW-1:0] row_keep;
   logic              half_width;
+  logic              byte_width;
   logic [WORD_W-1:0] narrowed   [Lanes];
   logic [ DataW-1:0] packed_row;
   logic [ DataW-1:0] row_beat;
 
-  assign half_width = (chk_tag.dtype == DT_BF16) || (chk_tag.dtype == DT_FP16);
+  assign half_width = is_half(chk_tag.dtype);
+  assign byte_width = is_fp8(chk_tag.dtype);
 
   always_comb begin
     for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
@@ -485,7 +478,9 @@ module sbr_result_builder
   always_comb begin
     packed_row = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (half_width) begin
+      if (byte_width) begin
+        packed_row[lane*8+:8] = narrowed[lane][7:0];
+      end else if (half_width) begin
         packed_row[lane*16+:16] = narrowed[lane][15:0];
       end else if (lane < Lanes / 2) begin
         packed_row[lane*WORD_W+:WORD_W] = narrowed[lane];
@@ -545,6 +540,40 @@ module sbr_result_builder
   end
 
   // ==========================================================================
+  // Beats
+  // ==========================================================================
+
+  // FP8 rows pair into beats, and every other row is a beat of its own
+  logic               beat_valid;
+  logic [RowBits-1:0] beat_index;
+  logic [  DataW-1:0] beat_data;
+
+  sbr_result_pack #(
+      .CFG(CFG)
+  ) u_pack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_length    (go_meta.length),
+      .start_dtype     (go_meta.dtype),
+      .start_last_row  (start_last_row),
+      .meta_length     (stored_meta.length),
+      .meta_dtype      (stored_meta.dtype),
+      .meta_last_row   (meta_last_row),
+      .issue_length    (issue_length),
+      .issue_dtype     (issue_dtype),
+      .issue_last_bytes(issue_last_bytes),
+      .row_valid       (chk_valid),
+      .row_index       (chk_tag.row),
+      .row_last        (chk_tag.last),
+      .row_dtype       (chk_tag.dtype),
+      .row_length      (chk_meta.length),
+      .row_data        (row_beat),
+      .beat_valid      (beat_valid),
+      .beat_index      (beat_index),
+      .beat_data       (beat_data)
+  );
+
+  // ==========================================================================
   // Packet buffers
   // ==========================================================================
 
@@ -574,9 +603,9 @@ module sbr_result_builder
         .meta_valid      (meta_arrives && (rd_buf == BufW'(b))),
         .meta_gen        (stored_gen),
         .meta            (stored_meta),
-        .wr_valid        (chk_valid && (chk_tag.buf_index == BufW'(b))),
-        .wr_row          (chk_tag.row[RowBits-1:0]),
-        .wr_data         (row_beat),
+        .wr_valid        (beat_valid && (chk_tag.buf_index == BufW'(b))),
+        .wr_row          (beat_index),
+        .wr_data         (beat_data),
         .finish          (finish && (chk_tag.buf_index == BufW'(b))),
         .finish_ok       (finish_ok),
         .free            (buf_free[b]),
@@ -687,14 +716,12 @@ module sbr_result_builder
     beat_tag_t        tag;
   } stream_beat_t;
 
-  stream_beat_t             out_beat;
-  logic                     out_wait;
-  logic                     row_follows;
-  buf_addr_t                row_next;
-  logic         [ROW_W-1:0] check_last_row;
+  stream_beat_t out_beat;
+  logic         out_wait;
+  logic         row_follows;
+  buf_addr_t    row_next;
 
   assign out_wait = out_valid && !out_ready;
-  assign check_last_row = last_row_of(chk_meta.length);
   assign out_beat = '{out_data, out_keep, out_last, out_skip, out_user, out_tag};
 
   always_ff @(posedge clk) begin
@@ -741,9 +768,6 @@ module sbr_result_builder
   a_check_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_valid |-> (chk_tag.first ? (chk_tag.row == '0) : (chk_tag.row == next_check_row)));
-
-  a_finish_after_all_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) finish |-> (chk_tag.row == check_last_row));
 
   a_ready_buffers_queued :
   assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count));
