@@ -81,7 +81,11 @@ class FullRateRun(Traffic):
         worst = self.check_latency("full rate")
         drops = sum([await self.csr.read32(regs.drop_count(r)) for r in range(1, 19)])
         self.report("drops", drops)
+        results = len(self.seen(kind="down"))
+        self.report("results matched with the model", results)
         problems = self.rate_problems(acceptance, element_rate)
+        if results != groups * CHUNKS:
+            problems.append(f"{results} results for {groups * CHUNKS} chunks")
         # The latency target is set at the default width; at 512 bits it is only reported.
         if self.config.stream_bits == 1024 and worst > LATENCY_TARGET:
             problems.append(f"latency {worst} cycles above {LATENCY_TARGET}")
