@@ -90,10 +90,12 @@ module sbr_narrow
   // FP8
   // ==========================================================================
 
-  // Both formats share one structure: a normal base, a subnormal frame that
-  // moves right by the distance below the smallest normal, and one increment.
-  // Overflow is decided from the exponent and the top fraction bits beside the
-  // increment, so it never waits for the carry.
+  // The few subnormal shifts that can round to a nonzero byte are selected by
+  // exponent compares, and every other exponent below the normal range gives
+  // zero. Without a shift operator, synthesis cannot share a shifter with the
+  // FP16 path and put the type select in front of it. Overflow is decided from
+  // the exponent and the top fraction bits beside the increment, so it never
+  // waits for the carry.
   localparam logic [7:0] E4m3ToSingleBias = 8'd120;
   localparam logic [7:0] E4m3MinNormalExp = 8'd121;
   localparam logic [7:0] E4m3TopExp = 8'd135;
@@ -103,8 +105,10 @@ module sbr_narrow
   localparam logic [7:0] E4m3Nan = 8'h7F;
   localparam logic [7:0] E5m2Nan = 8'h7E;
   localparam logic [6:0] E5m2Inf = 7'h7C;
-  localparam int Fp8ShiftW = 3;
-  localparam int Fp8FrameW = 24 + 7;
+  localparam int E4m3SubSteps = 4;
+  localparam int E5m2SubSteps = 3;
+  localparam int E4m3FrameW = 24 + E4m3SubSteps;
+  localparam int E5m2FrameW = 24 + E5m2SubSteps;
 
   // E4M3 normal range
   logic [6:0] e4m3_normal_base;
@@ -113,20 +117,23 @@ module sbr_narrow
   assign e4m3_normal_base     = {4'(exp - E4m3ToSingleBias), frac[22:20]};
   assign e4m3_normal_round_up = frac[19] && ((frac[18:0] != '0) || frac[20]);
 
-  // E4M3 subnormal range. A shift of 5 or more rounds to zero.
-  logic [          7:0] e4m3_sub_distance;
-  logic [Fp8ShiftW-1:0] e4m3_sub_shift;
-  logic [Fp8FrameW-1:0] e4m3_sub_frame;
-  logic [          6:0] e4m3_sub_base;
-  logic                 e4m3_sub_round_up;
+  // E4M3 subnormal range
+  logic [E4m3FrameW-1:0] e4m3_sub_frame;
+  logic [           6:0] e4m3_sub_base;
+  logic                  e4m3_sub_round_up;
 
-  assign e4m3_sub_distance = E4m3ToSingleBias - exp;
-  assign e4m3_sub_shift = (e4m3_sub_distance[7:Fp8ShiftW] != '0) ? '1 :
-      e4m3_sub_distance[Fp8ShiftW-1:0];
-  assign e4m3_sub_frame = {exp != '0, frac, 7'h00} >> e4m3_sub_shift;
-  assign e4m3_sub_base = {4'h0, e4m3_sub_frame[Fp8FrameW-1-:3]};
-  assign e4m3_sub_round_up = e4m3_sub_frame[Fp8FrameW-4]
-      && ((e4m3_sub_frame[Fp8FrameW-5:0] != '0) || e4m3_sub_frame[Fp8FrameW-3]);
+  always_comb begin
+    e4m3_sub_frame = '0;
+    for (int step = 0; step < E4m3SubSteps; step++) begin
+      if (exp == E4m3ToSingleBias - 8'(step)) begin
+        e4m3_sub_frame = {1'b1, frac, 4'h0} >> step;
+      end
+    end
+  end
+
+  assign e4m3_sub_base = {4'h0, e4m3_sub_frame[E4m3FrameW-1-:3]};
+  assign e4m3_sub_round_up = e4m3_sub_frame[E4m3FrameW-4]
+      && ((e4m3_sub_frame[E4m3FrameW-5:0] != '0) || e4m3_sub_frame[E4m3FrameW-3]);
 
   // E4M3 result. Infinities land in the overflow case.
   logic       e4m3_is_normal;
@@ -148,20 +155,23 @@ module sbr_narrow
   assign e5m2_normal_base     = {5'(exp - E5m2ToSingleBias), frac[22:21]};
   assign e5m2_normal_round_up = frac[20] && ((frac[19:0] != '0) || frac[21]);
 
-  // E5M2 subnormal range. A shift of 4 or more rounds to zero.
-  logic [          7:0] e5m2_sub_distance;
-  logic [Fp8ShiftW-1:0] e5m2_sub_shift;
-  logic [Fp8FrameW-1:0] e5m2_sub_frame;
-  logic [          6:0] e5m2_sub_base;
-  logic                 e5m2_sub_round_up;
+  // E5M2 subnormal range
+  logic [E5m2FrameW-1:0] e5m2_sub_frame;
+  logic [           6:0] e5m2_sub_base;
+  logic                  e5m2_sub_round_up;
 
-  assign e5m2_sub_distance = E5m2ToSingleBias - exp;
-  assign e5m2_sub_shift = (e5m2_sub_distance[7:Fp8ShiftW] != '0) ? '1 :
-      e5m2_sub_distance[Fp8ShiftW-1:0];
-  assign e5m2_sub_frame = {exp != '0, frac, 7'h00} >> e5m2_sub_shift;
-  assign e5m2_sub_base = {5'h00, e5m2_sub_frame[Fp8FrameW-1-:2]};
-  assign e5m2_sub_round_up = e5m2_sub_frame[Fp8FrameW-3]
-      && ((e5m2_sub_frame[Fp8FrameW-4:0] != '0) || e5m2_sub_frame[Fp8FrameW-2]);
+  always_comb begin
+    e5m2_sub_frame = '0;
+    for (int step = 0; step < E5m2SubSteps; step++) begin
+      if (exp == E5m2ToSingleBias - 8'(step)) begin
+        e5m2_sub_frame = {1'b1, frac, 3'h0} >> step;
+      end
+    end
+  end
+
+  assign e5m2_sub_base = {5'h00, e5m2_sub_frame[E5m2FrameW-1-:2]};
+  assign e5m2_sub_round_up = e5m2_sub_frame[E5m2FrameW-3]
+      && ((e5m2_sub_frame[E5m2FrameW-4:0] != '0) || e5m2_sub_frame[E5m2FrameW-2]);
 
   // E5M2 result
   logic       e5m2_is_normal;
