@@ -90,7 +90,7 @@ module sbr_accum_lanes
   // Operand widening
   // ==========================================================================
 
-  // FP8 lanes read byte lane of the low half, where a high row was moved at its take
+  // An FP8 lane reads its own byte of the low half, where the take moved a high row
   logic              half_type;
   logic              byte_type;
   logic [WORD_W-1:0] idle_value;
