@@ -97,9 +97,13 @@ class Fp8Test(SbrTest):
         return found[0]
 
     def expect_payload(self, packet, expect, what):
-        if packet.payload != expect:
-            raise TestFailure(f"{what} {packet.describe()}: payload {show(packet.payload)}, "
-                              f"expected {show(expect)}")
+        got = packet.payload
+        if got != expect:
+            at = next((i for i, (a, b) in enumerate(zip(got, expect)) if a != b),
+                      min(len(got), len(expect)))
+            raise TestFailure(f"{what} {packet.describe()}: {len(got)} bytes, from byte {at} "
+                              f"{show(got[at:])}, expected {len(expect)} bytes, from byte {at} "
+                              f"{show(expect[at:])}")
 
     def check_reduction(self, group, seq, kind="down", epoch=None):
         """A root result or an upward partial is the reduction of the accepted contributions."""
