@@ -458,7 +458,8 @@ class Mismatch(Fp8Test):
             self.send(4, seq, 0, make_payload(rng, dtype, length), dtype=dtype)
             for other in others[seq]:
                 self.send(4, seq, 1, make_payload(rng, other, length), dtype=other)
-            self.send(4, seq, 2, make_payload(rng, other, length), dtype=other)
+            self.send(4, seq, 2, make_payload(rng, others[seq][0], length),
+                      dtype=others[seq][0])
         await self.drained(300)
         for seq, dtype in first.items():
             for child in (1, 2):
