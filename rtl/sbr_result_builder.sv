@@ -298,6 +298,7 @@ module sbr_result_builder
   logic     [    ROW_W-1:0] issue_last_row;
   logic     [    ROW_W-1:0] start_last_row;
   logic     [    ROW_W-1:0] meta_last_row;
+  logic                     meta_one_row;
   logic     [RowBytesW-1:0] issue_last_bytes;
   logic                     identity_now;
   logic                     issue_identity;
@@ -307,8 +308,10 @@ module sbr_result_builder
   assign issue_gen = meta_arrives ? stored_gen : rd_gen;
   assign issue_length = meta_arrives ? stored_meta.length : rd_length;
   assign issue_dtype = meta_arrives ? stored_meta.dtype : rd_dtype;
+  // The meta arrives only with row 0, so a one-row packet is found by a
+  // length compare and the row count stays off the path to read_start.
   assign issue_last_row = meta_arrives ? meta_last_row : rd_last_row;
-  assign issue_final = rd_active && (rd_row == issue_last_row);
+  assign issue_final = rd_active && (meta_arrives ? meta_one_row : (rd_row == rd_last_row));
 
   // A copy or re-send must name the chunk whose result the slot holds. The
   // stored identity comes out of the meta RAM with row 0.
@@ -559,6 +562,7 @@ module sbr_result_builder
       .meta_length     (stored_meta.length),
       .meta_dtype      (stored_meta.dtype),
       .meta_last_row   (meta_last_row),
+      .meta_one_row    (meta_one_row),
       .issue_length    (issue_length),
       .issue_dtype     (issue_dtype),
       .issue_last_bytes(issue_last_bytes),
@@ -752,6 +756,9 @@ module sbr_result_builder
 
   a_read_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) row_follows |-> rd_addr == row_next);
+
+  a_meta_with_row_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_arrives |-> rd_row == '0);
 
   a_read_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < Rows);

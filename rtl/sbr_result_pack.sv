@@ -21,6 +21,7 @@ module sbr_result_pack
     input  logic   [    LEN_W-1:0] meta_length,
     input  dtype_e                 meta_dtype,
     output logic   [    ROW_W-1:0] meta_last_row,
+    output logic                   meta_one_row,
     input  logic   [    LEN_W-1:0] issue_length,
     input  dtype_e                 issue_dtype,
     output logic   [RowBytesW-1:0] issue_last_bytes,
@@ -51,14 +52,20 @@ module sbr_result_pack
   localparam int HalfW = DataW / 2;
   localparam int BeatShift = $clog2(KeepW);
 
-  // An FP8 row holds LANES bytes, half a beat, so its count shifts one bit less
+  function automatic logic [ROW_W-1:0] clamp_row(logic [LEN_W-1:0] rows_less_one);
+    return (32'(rows_less_one) > Rows - 1) ? ROW_W'(Rows - 1) : ROW_W'(rows_less_one);
+  endfunction
+
+  // An FP8 row holds LANES bytes, half a beat, so its count shifts one bit
+  // less. Both counts are formed in parallel and the type selects at the end.
   function automatic logic [ROW_W-1:0] last_row_of(logic [LEN_W-1:0] length, dtype_e dtype);
     logic [LEN_W-1:0] length_less_one;
-    logic [LEN_W-1:0] rows_less_one;
+    logic [ROW_W-1:0] wide_last_row;
+    logic [ROW_W-1:0] byte_last_row;
     length_less_one = length - 1'b1;
-    rows_less_one = is_fp8(dtype) ?
-        (length_less_one >> (BeatShift - 1)) : (length_less_one >> BeatShift);
-    return (32'(rows_less_one) > Rows - 1) ? ROW_W'(Rows - 1) : ROW_W'(rows_less_one);
+    wide_last_row   = clamp_row(length_less_one >> BeatShift);
+    byte_last_row   = clamp_row(length_less_one >> (BeatShift - 1));
+    return is_fp8(dtype) ? byte_last_row : wide_last_row;
   endfunction
 
   function automatic logic [RowBytesW-1:0] last_bytes_of(logic [LEN_W-1:0] length, dtype_e dtype);
@@ -74,8 +81,11 @@ module sbr_result_pack
   // Row counts
   // ==========================================================================
 
-  assign start_last_row   = last_row_of(start_length, start_dtype);
-  assign meta_last_row    = last_row_of(meta_length, meta_dtype);
+  assign start_last_row = last_row_of(start_length, start_dtype);
+  assign meta_last_row = last_row_of(meta_length, meta_dtype);
+  assign meta_one_row = is_fp8(
+      meta_dtype
+  ) ? (32'(meta_length) <= KeepW / 2) : (32'(meta_length) <= KeepW);
   assign issue_last_bytes = last_bytes_of(issue_length, issue_dtype);
 
   // ==========================================================================
