@@ -365,13 +365,25 @@ module sbr_accum_ctrl
   assign i_valid      = ctl_i.valid;
   assign m_valid      = ctl_m.valid;
   assign d_valid      = ctl_d.valid;
-  assign d_opcode     = ctx[ctl_d.tag].opcode;
-  assign d_dtype      = ctx[ctl_d.tag].dtype;
-  assign d_overwrite  = ctx[ctl_d.tag].overwrite;
   assign d_forward    = ctl_d.forward;
   assign d_pad        = ctl_d.pad;
 
   assign rmw_wr_valid = ctl_w.valid;
+
+  // The packet fields of a row are looked up at M and registered for D,
+  // because they drive the type select of every lane's widening. A row's
+  // context cannot change while the row is in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_opcode    <= RED_SUM;
+      d_dtype     <= DT_FP32;
+      d_overwrite <= 1'b0;
+    end else if (ctl_m.valid) begin
+      d_opcode    <= ctx[ctl_m.tag].opcode;
+      d_dtype     <= ctx[ctl_m.tag].dtype;
+      d_overwrite <= ctx[ctl_m.tag].overwrite;
+    end
+  end
 
   // ==========================================================================
   // ECC and framing outcome per row
@@ -687,6 +699,11 @@ module sbr_accum_ctrl
       !(ctl_p[1].valid && ctl_p[1].slot == ctl_i.slot && ctl_p[1].row == ctl_i.row) &&
       !(ctl_p[2].valid && ctl_p[2].slot == ctl_i.slot && ctl_p[2].row == ctl_i.row) &&
       !(ctl_w.valid && ctl_w.slot == ctl_i.slot && ctl_w.row == ctl_i.row));
+
+  a_lane_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid |-> d_opcode == ctx[ctl_d.tag].opcode && d_dtype == ctx[ctl_d.tag].dtype &&
+      d_overwrite == ctx[ctl_d.tag].overwrite);
 
   a_context_free :
   assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> !tag_busy[free_tag]);
