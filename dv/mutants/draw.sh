@@ -3,7 +3,7 @@
 # draw.sh : draw one-line RTL mutants into table.tsv
 # ============================================================================
 # Usage: draw.sh COUNT SEED FILE...   (appends rows; existing rows are kept)
-#   SBR_DRAW_SINCE  draw only lines added or changed since this revision
+#   SBR_DRAW_SINCE  draw only lines whose text is new since this revision
 #   SBR_DRAW_TEST   test for every drawn row, instead of the file's own
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -50,12 +50,14 @@ apply() {
   return 1
 }
 
-# Lines of a file added or changed since SBR_DRAW_SINCE, one number a line
-changed_lines() {
-  git diff -U0 "$SBR_DRAW_SINCE" -- "$1" |
-    sed -n 's/^@@ -[0-9,]* +\([0-9]*\)\(,\([0-9]*\)\)\{0,1\} @@.*/\1 \3/p' |
-    awk '{n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) print $1 + i}'
-}
+# Lines of the RTL at SBR_DRAW_SINCE. A line whose exact text is among them
+# is not new, so code that only moved between files is not drawn.
+if [ -n "${SBR_DRAW_SINCE:-}" ]; then
+  base_lines=$(mktemp)
+  trap 'rm -f "$base_lines"' EXIT
+  git ls-tree --name-only "$SBR_DRAW_SINCE" rtl/ | grep '\.sv$' |
+    while read -r path; do git show "$SBR_DRAW_SINCE:$path"; done > "$base_lines"
+fi
 
 # Candidate lines: logic statements only, no comments, declarations, reset branches or
 # assertion blocks
@@ -75,7 +77,9 @@ candidates=$(for f in "$@"; do
     /assert property|cover property|^ *(logic|input|output|localparam|parameter|typedef|module|import)/ {next}
     /(==|!=|&&|\|\||<=|<|>| \+ | - |1.b[01]|!)/ {print f ":" NR}
   ' "$f" | if [ -n "${SBR_DRAW_SINCE:-}" ]; then
-    grep -xF -f <(changed_lines "$f" | sed "s|^|$f:|") || true
+    while IFS=: read -r file line; do
+      sed -n "${line}p" "$file" | grep -qxF -f "$base_lines" || echo "$file:$line"
+    done
   else
     cat
   fi
