@@ -47,8 +47,12 @@ module sbr_cover_lane
   assign e4m3_subnormal_in = fp8_e4m3_in && (operand[30:23] inside {[8'd118 : 8'd120]});
   assign e5m2_subnormal_in = fp8_e5m2_in && (operand[30:23] inside {[8'd111 : 8'd112]});
 
-  c_widened_e4m3       : cover property (@(posedge clk) disable iff (!rst_n) fp8_e4m3_in);
-  c_widened_e5m2       : cover property (@(posedge clk) disable iff (!rst_n) fp8_e5m2_in);
+  c_sum_e4m3           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e4m3_in && !overwrite && (opcode == RED_SUM));
+  c_min_e4m3           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e4m3_in && !overwrite && (opcode == RED_MIN));
+  c_max_e4m3           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e4m3_in && !overwrite && (opcode == RED_MAX));
+  c_sum_e5m2           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e5m2_in && !overwrite && (opcode == RED_SUM));
+  c_min_e5m2           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e5m2_in && !overwrite && (opcode == RED_MIN));
+  c_max_e5m2           : cover property (@(posedge clk) disable iff (!rst_n) fp8_e5m2_in && !overwrite && (opcode == RED_MAX));
   c_subnormal_e4m3     : cover property (@(posedge clk) disable iff (!rst_n) e4m3_subnormal_in);
   c_subnormal_e5m2     : cover property (@(posedge clk) disable iff (!rst_n) e5m2_subnormal_in);
   c_nan_e4m3           : cover property (@(posedge clk) disable iff (!rst_n) nan_in && fp8_e4m3_in);
