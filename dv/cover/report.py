@@ -21,7 +21,8 @@ TARGET = 90.0
 WAIVERS = COVER / "waivers.tsv"
 POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 SUMMARY = re.compile(r"^\s*(?P<kind>line|branch)\s*:\s*[\d.]+% \((?P<hit>\d+)/(?P<total>\d+)\)$")
-LABEL = re.compile(r"^\s*(?P<name>c_\w+)\s*:\s*cover\s+property\b")
+# A label may stand on its own line above its property, as the formatter leaves it
+LABEL = re.compile(r"^\s*(?P<name>c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 PREPROCESSOR_OPEN = re.compile(r"^\s*`if(n)?def\b")
 PREPROCESSOR_CLOSE = re.compile(r"^\s*`endif\b")
 ARMS = ("if", "else", "elsif", "case")
@@ -192,10 +193,8 @@ def summary(output):
 def cover_labels():
     labels = {}
     for path in sorted(COVER.glob("*.sv")):
-        for text in path.read_text().splitlines():
-            match = LABEL.match(text)
-            if match:
-                labels[match["name"]] = path.name
+        for match in LABEL.finditer(path.read_text()):
+            labels[match["name"]] = path.name
     if not labels:
         raise CoverageError("no cover point found under dv/cover")
     return labels
