@@ -277,6 +277,17 @@ def _fp8_boundary_words(dtype, npdtype):
     return words
 
 
+def _check_fp8_narrow(dtype, npdtype, nan, words):
+    """Model narrowing of each word against ml-dtypes, every NaN as the canonical code."""
+    reference = _fp8_reference(npdtype, words)
+    for word, ref in zip(words, reference):
+        got = arith.fp8_narrow(dtype, word)
+        if _fp8_is_nan(npdtype, ref):
+            assert got == nan, (hex(word), hex(got))
+        else:
+            assert got == ref, (hex(word), hex(got), hex(ref))
+
+
 SPECIAL_FP8_WORDS = [0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000, 0x7F800001, 0xFFFFFFFF,
                      0x7F7FFFFF, 0xFF7FFFFF, 0x00000000, 0x80000000, 0x00000001, 0x80000001,
                      0x007FFFFF, 0x00800000, 0x3F800000, 0xBF800000]
@@ -287,13 +298,7 @@ def test_fp8_narrow_boundaries(dtype, npdtype, nan):
     words = _fp8_boundary_words(dtype, npdtype) + SPECIAL_FP8_WORDS
     # every finite magnitude and midpoint, with six words around each
     assert len(words) > 6 * 250
-    reference = _fp8_reference(npdtype, words)
-    for word, ref in zip(words, reference):
-        got = arith.fp8_narrow(dtype, word)
-        if _fp8_is_nan(npdtype, ref):
-            assert got == nan, (hex(word), hex(got))
-        else:
-            assert got == ref, (hex(word), hex(got), hex(ref))
+    _check_fp8_narrow(dtype, npdtype, nan, words)
     # the checked path agrees and raises nothing
     assert arith.fp8_narrow_all(dtype, words) == [arith.fp8_narrow(dtype, w) for w in words]
 
@@ -306,13 +311,7 @@ def test_fp8_narrow_random(dtype, npdtype, nan):
         # exponents around the FP8 range, subnormals included
         words.append((rng.getrandbits(1) << 31) | (rng.randrange(100, 145) << 23)
                      | rng.getrandbits(23))
-    reference = _fp8_reference(npdtype, words)
-    for word, ref in zip(words, reference):
-        got = arith.fp8_narrow(dtype, word)
-        if _fp8_is_nan(npdtype, ref):
-            assert got == nan, (hex(word), hex(got))
-        else:
-            assert got == ref, (hex(word), hex(got), hex(ref))
+    _check_fp8_narrow(dtype, npdtype, nan, words)
     arith.fp8_narrow_all(dtype, words)
 
 
