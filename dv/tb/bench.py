@@ -261,6 +261,14 @@ class EgressAgent(uvm_component):
 # Register agent
 # ----------------------------------------------------------------------------
 
+def inject_word(lane, bit_a, bit_b=None):
+    """ERR_INJECT value that flips bit_a, and bit_b if given, in one lane of the next row."""
+    value = 1 | ((bit_a & 0x3F) << 2) | ((lane & 0x3F) << 14)
+    if bit_b is not None:
+        value |= 2 | ((bit_b & 0x3F) << 8)
+    return value
+
+
 class RegisterAgent(uvm_component):
     """AXI4-Lite master with the register, command and completion helpers."""
 

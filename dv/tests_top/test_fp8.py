@@ -8,9 +8,8 @@ import pyuvm
 
 from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
-from tb.bench import TestFailure
+from tb.bench import TestFailure, inject_word
 from tb.traffic import FP8_NUMPY, Job, Parent, int_sum, ints, make_payload
-from test_reliability import inject_word
 
 E4M3 = arith.DT_FP8_E4M3
 E5M2 = arith.DT_FP8_E5M2

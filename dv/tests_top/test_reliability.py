@@ -7,18 +7,11 @@ from cocotb.triggers import FallingEdge
 
 from sbr_model import arith, regs
 from tb.base import SEED, SbrTest
-from tb.bench import TestFailure
+from tb.bench import TestFailure, inject_word
 from tb.traffic import Job
 
 P = b"\x80\x3f" * 64
 TICK = 256
-
-
-def inject_word(lane, bit_a, bit_b=None):
-    value = 1 | ((bit_a & 0x3F) << 2) | ((lane & 0x3F) << 14)
-    if bit_b is not None:
-        value |= 2 | ((bit_b & 0x3F) << 8)
-    return value
 
 
 @pyuvm.test()

@@ -12,7 +12,7 @@ from cocotb.triggers import RisingEdge
 from sbr_model import arith, regs
 from sbr_model.packet import Header
 from tb.base import ROOT, SbrTest
-from tb.bench import RawEgress, TestFailure, cycle_now
+from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
 from tb.traffic import Job, int_sum, ints
 
 INT32 = arith.DT_INT32
@@ -22,13 +22,6 @@ TICK = 256
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
-
-
-def inject_word(lane, bit_a, bit_b=None):
-    value = 1 | ((bit_a & 0x3F) << 2) | ((lane & 0x3F) << 14)
-    if bit_b is not None:
-        value |= 2 | ((bit_b & 0x3F) << 8)
-    return value
 
 
 def kind_of(packet):
