@@ -124,8 +124,10 @@ class Fp8Test(SbrTest):
                             "parent's result passed down")
         return packet
 
-    async def count(self, reason):
-        return await self.csr.read32(regs.drop_count(reason))
+    async def expect_drops(self, reason, want):
+        got = await self.csr.read32(regs.drop_count(reason))
+        if got != want:
+            raise TestFailure(f"DROP_COUNT[{regs.DROP_NAMES[reason]}] {got}, expected {want}")
 
 
 # ----------------------------------------------------------------------------
@@ -219,11 +221,8 @@ class Lengths(Fp8Test):
             self.expect_reason(group, 8, 0, regs.BAD_LENGTH)
         self.expect_reason(1, 8, 1, regs.BAD_DTYPE, index=0)
         self.expect_reason(1, 8, 1, regs.BAD_DTYPE, index=1)
-        for reason, want in ((regs.BAD_LENGTH, 2), (regs.BAD_DTYPE, 2)):
-            got = await self.count(reason)
-            if got != want:
-                raise TestFailure(f"DROP_COUNT[{regs.DROP_NAMES[reason]}] {got}, "
-                                  f"expected {want}")
+        await self.expect_drops(regs.BAD_LENGTH, 2)
+        await self.expect_drops(regs.BAD_DTYPE, 2)
         if self.seen(1, 8) or self.seen(2, 8):
             raise TestFailure("a dropped packet produced a result")
 
@@ -474,9 +473,7 @@ class Mismatch(Fp8Test):
             if len(self.accepted(4, seq)) != 3:
                 raise TestFailure(f"chunk {seq}: {len(self.accepted(4, seq))} contributions "
                                   "accepted, expected one per child")
-        got = await self.count(regs.MISMATCH)
-        if got != 3 * len(first):
-            raise TestFailure(f"DROP_COUNT[MISMATCH] {got}, expected {3 * len(first)}")
+        await self.expect_drops(regs.MISMATCH, 3 * len(first))
 
 
 # ----------------------------------------------------------------------------
