@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from sbr_model import arith, regs
 from tb.base import SEED, SbrTest
-from tb.bench import RawEgress, TestFailure, cycle_now
+from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
 from tb.traffic import int_sum, ints, make_payload
 
 INT32 = arith.DT_INT32
@@ -16,10 +16,6 @@ BF16 = arith.DT_BF16
 
 # Tests of this module started in this simulation, in order
 STARTED = []
-
-
-def inject_word(lane, bit_a, bit_b):
-    return 1 | 2 | ((bit_a & 0x3F) << 2) | ((bit_b & 0x3F) << 8) | ((lane & 0x3F) << 14)
 
 
 class ScheduleTest(SbrTest):
