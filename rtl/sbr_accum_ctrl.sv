@@ -370,9 +370,7 @@ module sbr_accum_ctrl
 
   assign rmw_wr_valid = ctl_w.valid;
 
-  // The packet fields of a row are looked up at M and registered for D,
-  // because they drive the type select of every lane's widening. A row's
-  // context cannot change while the row is in flight.
+  // Packet fields looked up at M, registered for the lanes' type select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_opcode    <= RED_SUM;

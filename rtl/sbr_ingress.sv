@@ -44,7 +44,7 @@ module sbr_ingress
   localparam int DataW = CFG.STREAM_BITS;
   localparam int BeatShift = $clog2(beat_bytes(CFG));
   localparam int LaneShift = $clog2(lanes(CFG));
-  localparam int RowCredits = 16;
+  localparam int RowCredits = ROW_CREDITS;
   localparam int RowCountW = $clog2(RowCredits + 1);
   localparam int CreditW = $clog2(PACKET_CREDITS + 1);
   localparam int HeaderWaitLimit = HDR_WAIT_LIMIT;
@@ -443,8 +443,8 @@ module sbr_ingress
   end
 
   sbr_ingress_rows #(
-      .CFG        (CFG),
-      .ROW_CREDITS(RowCredits)
+      .CFG    (CFG),
+      .CREDITS(RowCredits)
   ) u_rows (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -595,7 +595,6 @@ module sbr_ingress
       shadow_last_beat[shadow_wr] <= ROW_W'((checked_hdr.length - 1'b1) >> BeatShift);
     end
   end
-
 
   // Shadow of the header queue, in the order headers were checked
   localparam int ShadowHdrDepth = 2 * HdrQueueDepth;

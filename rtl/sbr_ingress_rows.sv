@@ -5,9 +5,9 @@
 module sbr_ingress_rows
   import sbr_pkg::*;
 #(
-    parameter  sbr_cfg_t CFG         = SBR_CFG,
-    parameter  int       ROW_CREDITS = 16,
-    localparam int       RowCountW   = $clog2(ROW_CREDITS + 1)
+    parameter  sbr_cfg_t CFG       = SBR_CFG,
+    parameter  int       CREDITS   = ROW_CREDITS,
+    localparam int       RowCountW = $clog2(CREDITS + 1)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -42,7 +42,7 @@ module sbr_ingress_rows
   // ==========================================================================
 
   localparam int DataW = CFG.STREAM_BITS;
-  localparam int PayloadDepth = ROW_CREDITS;
+  localparam int PayloadDepth = CREDITS;
   localparam int PayloadAddrW = $clog2(PayloadDepth);
   localparam int PayloadCountW = $clog2(PayloadDepth + 1);
   localparam int StageDepth = 2;
@@ -65,6 +65,11 @@ module sbr_ingress_rows
 
   localparam int EntryW = $bits(row_entry_t);
 
+  // A header-only packet owes every row of the largest payload at once
+  if (CREDITS < rows(CFG) || CREDITS < 2) begin : g_credit_check
+    $error("row credits do not cover the rows of the largest payload");
+  end
+
   // ==========================================================================
   // Row credits
   // ==========================================================================
@@ -80,12 +85,12 @@ module sbr_ingress_rows
   logic [RowCountW-1:0] charged_rows;
   logic                 row_take;
 
-  assign credits_free = RowCountW'(ROW_CREDITS) - credits_used;
+  assign credits_free = RowCountW'(CREDITS) - credits_used;
   assign owed_pending = (owed_rows != '0);
   assign owed_charge = owed_pending && (credits_free >= owed_rows);
   assign charged_rows = (push ? push_rows : '0) + (owed_charge ? owed_rows : '0);
-  assign room_one = (credits_used < RowCountW'(ROW_CREDITS));
-  assign room_two = (credits_used < RowCountW'(ROW_CREDITS - 1));
+  assign room_one = (credits_used < RowCountW'(CREDITS));
+  assign room_two = (credits_used < RowCountW'(CREDITS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +275,6 @@ module sbr_ingress_rows
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // A header-only packet owes every row of the largest payload at once
-  initial assert (ROW_CREDITS >= rows(CFG) && ROW_CREDITS >= 2);
 
   // Rows taken from the entry at the head, counted apart from the port state
   localparam int EntryRowsW = ROW_W + 2;
@@ -301,7 +304,7 @@ module sbr_ingress_rows
   // rst_n, which the linter reports as a mixed reset.
   /* verilator lint_off SYNCASYNCNET */
   a_row_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= RowCountW'(ROW_CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= RowCountW'(CREDITS));
 
   a_row_credit_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -310,7 +313,7 @@ module sbr_ingress_rows
   a_row_credit_charge :
   assert property (@(posedge clk) disable iff (!rst_n)
       (RowCountW+1)'(credits_used) + (RowCountW+1)'(push ? push_rows : '0) + (RowCountW+1)'(owed_charge ? owed_rows : '0) <=
-      (RowCountW+1)'(ROW_CREDITS));
+      (RowCountW+1)'(CREDITS));
 
   a_owed_once :
   assert property (@(posedge clk) disable iff (!rst_n) push && push_owed != '0 |-> !owed_pending);

@@ -90,12 +90,9 @@ module sbr_narrow
   // FP8
   // ==========================================================================
 
-  // The few subnormal shifts that can round to a nonzero byte are selected by
-  // exponent compares, and every other exponent below the normal range gives
-  // zero. Without a shift operator, synthesis cannot share a shifter with the
-  // FP16 path and put the type select in front of it. Overflow is decided from
-  // the exponent and the top fraction bits beside the increment, so it never
-  // waits for the carry.
+  // Only the few subnormal shifts that can round to a nonzero byte exist, one
+  // per exponent, so synthesis cannot share one variable shifter with the FP16
+  // path behind the type select. Overflow is decided beside the increment.
   localparam logic [7:0] E4m3ToSingleBias = 8'd120;
   localparam logic [7:0] E4m3MinNormalExp = 8'd121;
   localparam logic [7:0] E4m3TopExp = 8'd135;
@@ -107,8 +104,9 @@ module sbr_narrow
   localparam logic [6:0] E5m2Inf = 7'h7C;
   localparam int E4m3SubSteps = 4;
   localparam int E5m2SubSteps = 3;
-  localparam int E4m3FrameW = 24 + E4m3SubSteps;
-  localparam int E5m2FrameW = 24 + E5m2SubSteps;
+  localparam int SignificandW = 24;
+  localparam int E4m3FrameW = SignificandW + E4m3SubSteps;
+  localparam int E5m2FrameW = SignificandW + E5m2SubSteps;
 
   // E4M3 normal range
   logic [6:0] e4m3_normal_base;
@@ -203,8 +201,8 @@ module sbr_narrow
     case (dtype)
       DT_BF16: value_out = {16'h0000, to_bf16};
       DT_FP16: value_out = {16'h0000, to_fp16};
-      DT_FP8_E4M3: value_out = {24'h000000, to_e4m3};
-      DT_FP8_E5M2: value_out = {24'h000000, to_e5m2};
+      DT_FP8_E4M3: value_out = WORD_W'(to_e4m3);
+      DT_FP8_E5M2: value_out = WORD_W'(to_e5m2);
       default: value_out = value_in;
     endcase
   end

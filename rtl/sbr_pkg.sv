@@ -82,6 +82,7 @@ package sbr_pkg;
   localparam int EVENT_QUEUE_DEPTH = 32;
   localparam int CMD_WORDS = 5;
   localparam int PACKET_CREDITS = 32;
+  localparam int ROW_CREDITS = 16;
   localparam int HDR_WAIT_LIMIT = 8;
   localparam int EVT_SOURCES = 6;
   localparam int AXIL_ADDR_W = 12;

@@ -78,6 +78,8 @@ module sbr_result_builder
   localparam int Rows = rows(CFG);
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
+  localparam int ByteW = 8;
+  localparam int HalfW = 16;
   localparam int SlotBits = $clog2(CFG.SLOTS);
   localparam int RowBits = $clog2(Rows);
   localparam int BeatShift = $clog2(KeepW);
@@ -482,9 +484,9 @@ module sbr_result_builder
     packed_row = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (byte_width) begin
-        packed_row[lane*8+:8] = narrowed[lane][7:0];
+        packed_row[lane*ByteW+:ByteW] = narrowed[lane][ByteW-1:0];
       end else if (half_width) begin
-        packed_row[lane*16+:16] = narrowed[lane][15:0];
+        packed_row[lane*HalfW+:HalfW] = narrowed[lane][HalfW-1:0];
       end else if (lane < Lanes / 2) begin
         packed_row[lane*WORD_W+:WORD_W] = narrowed[lane];
       end

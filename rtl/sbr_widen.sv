@@ -99,7 +99,7 @@ module sbr_widen
   assign e4m3_sub_frac = 3'({e4m3_frac, 1'b0} << e4m3_lead_zeros);
   assign e4m3_sub_exp  = E4m3ToSingleBias - 8'(e4m3_lead_zeros);
 
-  // No infinity; S.1111.111 is the only NaN
+  // E4M3 has no infinity, and S.1111.111 is its only NaN
   logic [31:0] from_e4m3;
 
   always_comb begin
