@@ -2,11 +2,15 @@
 # test_fp8.py : FP8 E4M3 and E5M2 inputs at the top level
 # ============================================================================
 
+import random
+
+import cocotb
 import ml_dtypes
 import numpy as np
 import pyuvm
 
 from sbr_model import arith, regs
+from sbr_model.packet import max_payload
 from tb.base import ROOT, SEED, SbrTest
 from tb.bench import TestFailure, inject_word
 from tb.traffic import FP8_NUMPY, Job, Parent, int_sum, ints, make_payload
@@ -713,3 +717,165 @@ class ModifyType(Fp8Test):
             seq += 1
         await self.settle()
         self.report("chunks", seq)
+
+
+# ----------------------------------------------------------------------------
+# Random framing across types
+# ----------------------------------------------------------------------------
+
+# Types of the groups, FP8 beside every other type
+FRAMING_TYPES = (E4M3, E5M2, E4M3, E5M2, E4M3, E5M2, BF16, arith.DT_FP16, arith.DT_FP32,
+                 INT32)
+
+
+@pyuvm.test()
+class RandomFraming(Fp8Test):
+    """Early tlast and header-only packets of every type in random rounds of many groups."""
+
+    timeout_cycles = 2_000_000
+    rounds = 200
+    early_share = 0.25
+    empty_share = 0.03
+
+    def pick_length(self, rng, dtype):
+        """Random legal length, often on a row or beat edge."""
+        size = arith.ELEMENT_BYTES[dtype]
+        longest = max_payload(dtype)
+        lanes = self.config.lanes
+        beat = self.config.beat_bytes
+        if rng.random() < 0.3:
+            edges = [size, lanes - size, lanes, lanes + size, beat - size, beat, beat + size,
+                     3 * lanes, longest - size, longest]
+            length = rng.choice(edges)
+        else:
+            length = size * rng.randint(1, longest // size)
+        return min(max(length - length % size, size), longest)
+
+    def early_beats(self, rng, length):
+        """Payload beats sent before an early tlast, none for a header-only packet."""
+        declared = -(-length // self.config.beat_bytes)
+        if declared == 1 or rng.random() < 0.3:
+            return 0
+        return rng.randrange(1, declared)
+
+    def expected(self, op, dtype, payloads):
+        """Independent result where one is at hand; the scoreboard checks the rest."""
+        if dtype == INT32:
+            if op == arith.OP_SUM:
+                return int_sum(*payloads)
+            values = [np.frombuffer(p, dtype="<i4") for p in payloads]
+            pick = np.minimum if op == arith.OP_MIN else np.maximum
+            return pick.reduce(values).astype("<i4").tobytes()
+        if dtype in REFERENCE_TYPES:
+            return reference(op, dtype, payloads)
+        return None
+
+    async def body(self):
+        seed = cocotb.RANDOM_SEED + SEED
+        self.report("seed", seed)
+        rng = random.Random(seed)
+        data = np.random.default_rng(seed)
+        top = min(4, self.config.max_children)
+        groups = {}
+        for group, dtype in enumerate(FRAMING_TYPES):
+            children = rng.randint(1, top)
+            op = rng.choice(OPS)
+            await self.create(group, children=children, window_log2=0, quota=4)
+            groups[group] = (dtype, op, children)
+
+        framed = set()
+        complete = set()
+        late = []
+        empty = []
+        for seq in range(self.rounds):
+            self.env.ingress.gaps(rng.choice([0.0, 0.05, 0.2, 0.5]), seed=rng.getrandbits(32))
+            self.env.egress.backpressure(rng.choice([0.0, 0.1, 0.3, 0.7]),
+                                         seed=rng.getrandbits(32))
+            streams = []
+            deferred = []
+            for group, (dtype, op, children) in groups.items():
+                length = self.pick_length(rng, dtype)
+                order = list(range(children))
+                rng.shuffle(order)
+                cut = rng.randrange(children) if rng.random() < self.early_share else None
+                stream = []
+                for place, child in enumerate(order):
+                    payload = make_payload(data, dtype, length, 0.03)
+                    item = dict(group=group, seq=seq, child=child, payload=payload,
+                                dtype=dtype, opcode=op)
+                    if cut is None or place < cut:
+                        stream.append(item)
+                    elif place == cut:
+                        item["beats"] = self.early_beats(rng, length)
+                        stream.append(item)
+                    else:
+                        # after the framing abort, so sent once the release has settled
+                        deferred.append(item)
+                if rng.random() < self.empty_share:
+                    stream.insert(rng.randrange(len(stream) + 1),
+                                  dict(group=group, seq=seq, child=order[0], payload=b"",
+                                       dtype=dtype, opcode=op, length=0))
+                    empty.append((group, seq, order[0]))
+                (framed if cut is not None else complete).add((group, seq))
+                streams.append(stream)
+
+            # interleave the groups, each in its own order
+            while streams:
+                stream = rng.choice(streams)
+                self.send(**stream.pop(0))
+                if not stream:
+                    streams.remove(stream)
+            await self.settle()
+            for item in deferred:
+                self.send(**item)
+                late.append((item["group"], seq, item["child"]))
+            if deferred:
+                await self.settle()
+
+        # leave every slot free
+        self.env.egress.backpressure(0, seed=0)
+        for group in groups:
+            await self.command(regs.CMD_ABORT, group)
+        await self.settle()
+        await self.expect_free(self.config.slots, "after the aborts")
+        self.check_framing(groups, framed, complete, late, empty)
+
+        count = await self.csr.read32(regs.FRAMING_ERRORS)
+        if count != len(framed):
+            raise TestFailure(f"FRAMING_ERRORS {count}, expected {len(framed)}")
+        notices = {(p.header.group, p.header.seq) for p in self.seen(kind="notify")
+                   if p.header.status == regs.NT_FRAMING}
+        drops = await self.csr.read32(regs.NOTIFY_DROPS)
+        if not notices <= framed or (drops == 0 and notices != framed):
+            raise TestFailure(f"FRAMING notifications for {len(notices)} chunks, "
+                              f"{len(framed)} chunks framed, NOTIFY_DROPS {drops}")
+        await self.expect_drops(regs.BAD_LENGTH, len(empty))
+        self.report("chunks complete, framed", f"{len(complete)}, {len(framed)}")
+        self.report("late contributions, header-only length 0", f"{len(late)}, {len(empty)}")
+
+    def check_framing(self, groups, framed, complete, late, empty):
+        for group, seq in sorted(framed):
+            if self.seen(group, seq, "down"):
+                raise TestFailure(f"g{group} s{seq}: a framed chunk sent a result")
+        checked = 0
+        for group, seq in sorted(complete):
+            dtype, op, children = groups[group]
+            packet = self.one(group, seq, "down")
+            payloads = self.accepted(group, seq)
+            if len(payloads) != children:
+                raise TestFailure(f"g{group} s{seq}: {len(payloads)} contributions accepted, "
+                                  f"{children} children")
+            expect = self.expected(op, dtype, payloads)
+            if expect is not None:
+                self.expect_payload(packet, expect, f"{NAMES.get(dtype, dtype)} reduction")
+                checked += 1
+        for group, seq, child in late:
+            self.expect_reason(group, seq, child, regs.STALE_CHUNK)
+        for group, seq, child in empty:
+            reasons = [o.reason for _w, p, o in self.env.scoreboard.outcomes
+                       if (p.header.group, p.header.seq, p.header.child, p.length)
+                       == (group, seq, child, 0)]
+            if reasons != [regs.BAD_LENGTH]:
+                raise TestFailure(f"g{group} s{seq} c{child}: header-only packet of length 0 "
+                                  f"decided {reasons}")
+        self.report("results checked against NumPy and ml-dtypes", checked)
