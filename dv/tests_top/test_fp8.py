@@ -787,6 +787,9 @@ class RandomFraming(Fp8Test):
         complete = set()
         late = []
         empty = []
+        tally = dict.fromkeys(("FP8 odd length", "FP8 odd rows", "FP8 early, odd rows",
+                               "FP8 early, even rows", "FP8 header only",
+                               "other early", "other header only"), 0)
         for seq in range(self.rounds):
             self.env.ingress.gaps(rng.choice([0.0, 0.05, 0.2, 0.5]), seed=rng.getrandbits(32))
             self.env.egress.backpressure(rng.choice([0.0, 0.1, 0.3, 0.7]),
@@ -808,6 +811,7 @@ class RandomFraming(Fp8Test):
                     elif place == cut:
                         item["beats"] = self.early_beats(rng, length)
                         stream.append(item)
+                        self.count_early(tally, dtype, length, item["beats"])
                     else:
                         # after the framing abort, so sent once the release has settled
                         deferred.append(item)
@@ -817,6 +821,9 @@ class RandomFraming(Fp8Test):
                                        dtype=dtype, opcode=op, length=0))
                     empty.append((group, seq, order[0]))
                 (framed if cut is not None else complete).add((group, seq))
+                if arith.is_fp8(dtype):
+                    tally["FP8 odd length"] += length % 2
+                    tally["FP8 odd rows"] += -(-length // self.config.lanes) % 2
                 streams.append(stream)
 
             # interleave the groups, each in its own order
@@ -852,6 +859,20 @@ class RandomFraming(Fp8Test):
         await self.expect_drops(regs.BAD_LENGTH, len(empty))
         self.report("chunks complete, framed", f"{len(complete)}, {len(framed)}")
         self.report("late contributions, header-only length 0", f"{len(late)}, {len(empty)}")
+        self.report("stimulus", tally)
+        missed = [name for name, count in tally.items() if not count]
+        if missed or not late or not empty:
+            raise TestFailure(f"stimulus never had {missed or 'late or length 0 packets'}")
+
+    def count_early(self, tally, dtype, length, beats):
+        if not arith.is_fp8(dtype):
+            tally["other header only" if beats == 0 else "other early"] += 1
+        elif beats == 0:
+            tally["FP8 header only"] += 1
+        elif -(-length // self.config.lanes) % 2:
+            tally["FP8 early, odd rows"] += 1
+        else:
+            tally["FP8 early, even rows"] += 1
 
     def check_framing(self, groups, framed, complete, late, empty):
         for group, seq in sorted(framed):
