@@ -9,9 +9,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
 from sbr_model import arith
-from tb.base import SbrTest
 from tb.bench import PERIOD_NS, TestFailure
 from tb.traffic import Job
+from test_fp8 import Fp8Test
 
 CONTROL_OUTPUTS = ("s_axis_tready", "m_axis_tvalid", "m_axis_tlast", "s_axil_awready",
                    "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid", "irq")
@@ -25,6 +25,10 @@ IDLE_INPUTS = ("s_axis_tvalid", "m_axis_tready", "s_axil_awvalid", "s_axil_wvali
 
 RESET_CYCLES = 8
 WATCH_CYCLES = 400
+
+BF16 = arith.DT_BF16
+E4M3 = arith.DT_FP8_E4M3
+E5M2 = arith.DT_FP8_E5M2
 
 
 def control_problems(dut, in_reset):
@@ -67,8 +71,9 @@ async def reset_from_x(dut):
 
 
 @pyuvm.test()
-class GateMainPath(SbrTest):
-    """One root group of four children, two chunks each of sum, min and max."""
+class GateMainPath(Fp8Test):
+    """Root groups of four children with two chunks each: BF16 sum, min and max, and
+    E4M3 and E5M2 sums carrying special values."""
 
     timeout_cycles = 60_000
 
@@ -93,13 +98,28 @@ class GateMainPath(SbrTest):
 
     async def body(self):
         children = min(4, self.config.max_children)
+        lanes = self.config.lanes
+
+        # Type, operation, payload bytes and share of special values of each group. The
+        # E4M3 chunks end on a short low row and the E5M2 ones are 512 bytes long.
+        plan = ((BF16, arith.OP_SUM, 256, 0.0),
+                (BF16, arith.OP_MIN, 256, 0.0),
+                (BF16, arith.OP_MAX, 256, 0.0),
+                (E4M3, arith.OP_SUM, 3 * lanes - 5, 0.1),
+                (E5M2, arith.OP_SUM, 512, 0.1))
         jobs = []
-        for group, opcode in enumerate((arith.OP_SUM, arith.OP_MIN, arith.OP_MAX)):
+        for group, (dtype, opcode, length, special) in enumerate(plan):
             cfg = await self.create(group, children=children, window_log2=1, quota=4)
-            jobs.append(Job(self.traffic, group, cfg, chunks=2, dtype=arith.DT_BF16,
-                            opcode=opcode, length=256, seed=11 + group))
+            jobs.append(Job(self.traffic, group, cfg, chunks=2, dtype=dtype, opcode=opcode,
+                            length=length, seed=11 + group, special=special))
         await self.run_jobs(jobs, limit=30_000)
+        await self.drained(extra=8)
+
+        # every result against the model and against NumPy and ml-dtypes
         results = len(self.seen(kind="down"))
         self.report("results", results)
         if results != 2 * len(jobs):
             raise TestFailure(f"{results} downward results, expected {2 * len(jobs)}")
+        for job in jobs:
+            for seq in range(job.chunks):
+                self.check_reduction(job.group, seq)
