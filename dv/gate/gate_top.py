@@ -97,6 +97,10 @@ class GateMainPath(Fp8Test):
                               f"first {self.unknown[:4]}")
 
     async def body(self):
+        width = len(self.dut.s_axis_tdata)
+        if width != self.config.stream_bits:
+            raise TestFailure(f"s_axis_tdata has {width} bits, the testbench assumes "
+                              f"{self.config.stream_bits} (SBR_DEFINES)")
         children = min(4, self.config.max_children)
         lanes = self.config.lanes
 

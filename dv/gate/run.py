@@ -28,12 +28,25 @@ def cell_models():
     return [str(model) for model in models]
 
 
+def smallest_build():
+    """Defines of the small build, from the table that the Makefile also reads."""
+    rows = [line.split() for line in (DV / "builds.txt").read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+    names = rows[0][1:]
+    values = next(row[1:] for row in rows[1:] if row[0] == "small")
+    return " ".join(f"{name}={value}" for name, value in zip(names, values) if value != "-")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "gate" / "sim"))
     parser.add_argument("--seed", type=int, default=3407)
+    # The testbench and the model size themselves from these defines, which must be
+    # those the netlist was synthesized with
+    parser.add_argument("--defines", default=os.environ.get("SBR_DEFINES") or smallest_build())
     args = parser.parse_args()
+    print(f"gate: testbench sizes {args.defines}")
 
     build_dir = Path(args.build_dir)
     results = build_dir / "results.xml"
@@ -54,7 +67,7 @@ def main():
             test_dir=str(build_dir),
             seed=args.seed,
             extra_env={
-                "SBR_DEFINES": os.environ.get("SBR_DEFINES", ""),
+                "SBR_DEFINES": args.defines,
                 "PYTHONWARNINGS": "ignore::DeprecationWarning",
             },
             timescale=("1ns", "1ps"),
