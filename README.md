@@ -3,7 +3,7 @@
 Sambalpur-INR is an in-network reduction engine for the back-end switch of an
 AI training cluster. It takes one AXI4-Stream of gradient packets, reduces one
 chunk from every child of a reduction group (sum, min or max over FP32, BF16,
-FP16 or INT32) in a 2 MiB SECDED-protected buffer, and sends the result up to
+FP16, FP8 E4M3, FP8 E5M2 or INT32) in a 2 MiB SECDED-protected buffer, and sends the result up to
 a parent engine or down to the group's multicast group. Groups are created,
 modified, retired and aborted by commands while other groups run.
 
@@ -20,7 +20,8 @@ on 712bcb9, `make synth` and `make gate` on 1d8e059, and each layout on the
 revision of its row. Every check of the release passes but one layout check:
 the aggregation buffer laid out alone misses hold at BC by 30.0 ps (revision
 e1dce0e) against the port budget of `syn/constraints.sdc` (known issues).
-Features added after 1.0 give their figures with their own revisions.
+Features added after 1.0 give their figures with their own revisions, in
+their own sections (FP8 inputs).
 
 ## Block diagram
 
@@ -53,6 +54,8 @@ Features added after 1.0 give their figures with their own revisions.
 - FP32 adders of four pipeline stages with round to nearest even and
   subnormals, INT32 wrap, FP and INT32 min and max, exact BF16/FP16 widening
   and RNE narrowing.
+- FP8 inputs in the OCP E4M3 and E5M2 formats, accumulated in FP32 and
+  narrowed back with round to nearest even and no saturation (FP8 inputs).
 - A read-modify-write accumulator on a 4-phase bank schedule with a
   seven-cycle loop and forwarding, so beats of two children to one slot in
   consecutive cycles never stall.
@@ -83,13 +86,13 @@ in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
 
 | Build | Slots | Groups | Children | Bits | Top-level tests |
 |---|---|---|---|---|---|
-| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_traffic`, `test_review_latency`, `test_header_lag` |
+| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_fp8`, `test_traffic`, `test_review_latency`, `test_header_lag` |
 | `small` | 64 | 16 | 4 | 512 | every module except the three performance modules |
 | `sparse` | 64 | 1024 | 32 | 512 | common set |
 | `dense` | 1024 | 16 | 64 | 1024 | common set |
 | `layout` | 128 | 128 | 64 | 1024 | common set |
 | `middle` | 256 | 64 | 16 | 1024 | common set, corner cases |
-| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency |
+| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency, and the FP8 figures of `test_traffic` FullRateFp8 |
 
 The common set carries every operation and data type at a root and an inner
 node, the four group commands, loss with retransmissions and copies, timeouts
@@ -229,6 +232,81 @@ Every unit but the aggregation buffer is routed on the RTL of release 1.0
 or on a revision that elaborates to it. The buffer's best layout misses hold
 at BC by 30.0 ps (known issues).
 
+## FP8 inputs
+
+Header data type codes 4 and 5 carry FP8 in the OCP E4M3 and E5M2 formats.
+An FP8 payload is 1 to 512 bytes, and element *e* of a chunk goes to row
+`e / LANES` and lane `e mod LANES`, so payload beat *k* feeds rows `2k` (low
+half) and `2k + 1` (high half). Ingress admits payload beats by row credits,
+two for an FP8 beat, and the accumulator takes the two rows of an FP8 beat on
+consecutive cycles. The lanes widen FP8 to FP32 exactly and accumulate in
+FP32 as for BF16 and FP16. The result builder narrows each FP32 word with
+round to nearest even and packs two rows into a payload beat. Narrowing does
+not saturate: an E4M3 value that rounds above 448 and every infinity become
+NaN, and an E5M2 value that rounds above 57,344 becomes an infinity of its
+sign. Every NaN sent is the canonical 0x7F (E4M3) or 0x7E (E5M2). The rules
+are specified in `doc/interface.rst`.
+
+SoftFloat has no 8-bit formats, so the reference model converts FP8 with its
+own exact rounding code and checks every conversion it makes against
+ml-dtypes (`float8_e4m3fn`, `float8_e5m2`), comparing NaN with NaN. The
+widening and narrowing unit tests check all 256 codes of each format and every
+rounding boundary, tie, subnormal and overflow against ml-dtypes and an exact
+integer rounding. softfloatpy checks every FP32 add as before.
+
+The figures below were measured by `make test`, run by `make coverage` in the
+`.ci/run` of revision 4e2b8c3 on eight cores, at the default build unless the
+row names another. Acceptance is given as an element rate, because a 512-byte
+FP8 packet is five stream beats but eight datapath rows at 1,024 bits.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Elements taken, 512-byte E4M3 contributions, 16 children, 64 groups | at least 97% of the BF16 element rate (one 512-element packet per nine cycles) | 64.0 elements per cycle, 112.5% of that rate (`s_axis_tready` high on 62.5% of 61,000 cycles), no drop | `test_traffic` FullRateFp8 |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 38 worst, 38.0 mean, 576 results matched with the model | `test_traffic` FullRateFp8 |
+| The same two figures at the 512-bit `narrow` build | reported, not held to the targets | 32.0 elements per cycle (106.2% of the 512-bit BF16 rate), 46 worst | `test_traffic` FullRateFp8 on `narrow` |
+| BF16 acceptance and latency of `test_traffic` FullRate with the row credits | unchanged targets | 100.0%, 35 worst and 33.2 mean | `test_traffic` FullRate |
+| Ingress rate of one-row packets alone, with the 16 row credits | one per 4 cycles (specification) | 3.717 cycles per packet (3.40 on release 1.0), 4.706 with acks | `test_header_lag` |
+
+That run passed on a clean clone with an empty HOME in 23 minutes (1,401 s),
+beside layouts and synthesis. It passed 140 pytest cases, among them the 13
+tests of `test_fp8` at the `full` and `small` builds. Line coverage of `rtl/`
+is 98.75% (634 of 642) and branch coverage 97.91% (938 of 958), and 102 of
+102 cover points are hit, among them each FP8 format with each operation,
+narrowing overflow, subnormal inputs and outputs, NaN, the E5M2 infinity, an
+FP8 packet's odd last row and the FP8 pad beat. `make formal` passed, and of
+the 36 mutant rows 33 are killed, and M07 and M23 are proved equivalent and
+M08 waived as on the release. The four rows drawn on the feature (M34 to
+M37) are killed.
+
+`make synth` at the default size passed on revision c65b1a6 with 948.4 ps of
+worst setup slack at the slow corner, and every path group keeps at least
+that (819,534 cells and macros before buffering). The worst stage is again
+the lane's select copy to its first adder stage, 1,651.6 ps against the
+1,500 ps set for it (known issues), and `sbr_accum_lanes` synthesized alone at
+full size keeps 1,417.0 ps (revision cf0c07f, whose lane files are those of
+c65b1a6). `make gate` passed on c65b1a6 (475,194 cells), and the main-path
+test with two FP8 groups added passed on the same netlist at revision
+6d0bd16. Revision c65b1a6 and the later ones elaborate `sbr_top` to the same
+RTLIL (`syn/same_rtl.sh`). The details are in `syn/README.rst` section 6.
+
+The FP8 feature changes the RTL of four laid-out units, and the wider data
+type field changes the RTLIL of seven more. Each was laid out again by
+`syn/pnr.sh` on the revision below, or is listed as not laid out.
+
+| Unit | Build | Revision | Result |
+|---|---|---|---|
+| `sbr_tracker` | 128 slots, 128 groups | 05f49ba | routed |
+| `sbr_op_issue` | 128 slots, 128 groups | 05f49ba | routed |
+| `sbr_group_table` | 128 slots, 128 groups | 05f49ba | routed |
+| `sbr_slot_alloc` | smallest | 05f49ba | routed |
+| `sbr_lane` | 128 slots, 128 groups | 4e2b8c3 | routed |
+| `sbr_ingress` | 128 slots, 128 groups | 4e2b8c3 | routed |
+| `sbr_result_builder` | smallest | c65b1a6 | routed |
+| `sbr_accum_ctrl` | 128 slots, 128 groups | 7f1a5f5 | routed |
+| `sbr_egress_sched` | 128 slots, 128 groups | 4e2b8c3 | routed |
+| `sbr_cmd_engine` | smallest | d4fdd23 (release) | not laid out on the FP8 revision (known issues) |
+| `sbr_reliability` | smallest | 1d8e059 (release) | not laid out on the FP8 revision (known issues) |
+
 ## Known issues
 
 Each entry is a failing or unmet check, a missed target, a weakness found by
@@ -242,11 +320,12 @@ review or a feature not built, with its reason.
 | Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,872 in its layout of the release RTL) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
 | Buffer banks that span several macros | At the `middle` and `narrow` builds a bank is deeper than one macro, and the RAM wrapper's enable decode and read select sit between the bank flops and the macro pins. The default, `layout` and smallest builds map each bank onto one macro in depth, where every macro pin meets a flop through wires alone. |
 | Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
-| Lane stage at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. |
+| Lane stage at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. With FP8 (`make synth` on revision c65b1a6) the same stage of lane 10 is 1,651.6 ps with 948.4 ps of slack, and `sbr_accum_lanes` alone has 1,417.0 ps. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Later work | FP8 inputs, the reproducible child-order mode, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
+| FP8 layouts not run | `sbr_cmd_engine` and `sbr_reliability` were not laid out on the FP8 revision. Their RTL files are unchanged, but the wider data type field of `sbr_pkg` gives them new RTLIL (`syn/same_rtl.sh` against the release). Their layouts took 143 and 95 minutes and up to 20.4 GB on the release RTL, which did not fit beside the FP8 units' layouts, synthesis and CI on this machine. Their rows stand on the release RTL. |
+| Later work | The reproducible child-order mode, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
