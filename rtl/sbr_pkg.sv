@@ -83,6 +83,10 @@ package sbr_pkg;
   localparam int CMD_WORDS = 5;
   localparam int PACKET_CREDITS = 32;
   localparam int ROW_CREDITS = 16;
+  // Child-order replays hold decision-queue entries of their own, because a
+  // replay takes no ingress credit
+  localparam int REPLAY_CREDITS = 2;
+  localparam int DEC_QUEUE_DEPTH = PACKET_CREDITS + REPLAY_CREDITS;
   localparam int HDR_WAIT_LIMIT = 8;
   localparam int EVT_SOURCES = 6;
   localparam int AXIL_ADDR_W = 12;
@@ -284,8 +288,21 @@ package sbr_pkg;
     OK_POISON  = 4'd5,
     OK_EXPIRE  = 4'd6,
     OK_CMD     = 4'd7,
-    OK_WALK    = 4'd8
+    OK_WALK    = 4'd8,
+    OK_REPLAY  = 4'd9,
+    OK_PREL    = 4'd10
   } op_kind_e;
+
+  // Stage A's verdict on an op of a child-order floating-point sum chunk.
+  // CV_NONE leaves the op to the normal rules of the tracker.
+  typedef enum logic [2:0] {
+    CV_NONE      = 3'd0,
+    CV_FOLD      = 3'd1,
+    CV_PARK      = 3'd2,
+    CV_OPEN_PARK = 3'd3,
+    CV_REPLAY    = 3'd4,
+    CV_DROP      = 3'd5
+  } co_verdict_e;
 
   // Software command opcodes (CMD0[3:0])
   typedef enum logic [3:0] {
@@ -378,6 +395,7 @@ package sbr_pkg;
     logic [TIMEOUT_W-1:0]  acc_timeout;
     logic [TIMEOUT_W-1:0]  wait_timeout;
     logic [TIMEOUT_W-1:0]  resend_interval;
+    logic                  child_order;
   } group_cfg_t;
 
   // ==========================================================================
@@ -452,6 +470,17 @@ package sbr_pkg;
     logic [SLOT_W-1:0] ack_slot;
     logic [GEN_W-1:0]  ack_gen;
     release_mark_e     late_mark;
+    // Child-order verdict. For a fold or replay, overwrite marks the fold of
+    // child 0, complete the fold that moved the cursor to the child count, and
+    // replay_next a parked next child. park_* names the parking slot that a
+    // park took or that an accepted replay owns until its release.
+    co_verdict_e       co_verdict;
+    logic              co_overwrite;
+    logic              co_complete;
+    logic              co_replay_next;
+    logic              park_valid;
+    logic [SLOT_W-1:0] park_slot;
+    logic [GEN_W-1:0]  park_gen;
   } a2t_t;
 
   // Command op response from stage A
@@ -495,7 +524,30 @@ package sbr_pkg;
     dtype_e            dtype;
     logic [ROW_W-1:0]  last_row;
     pkt_meta_t         meta;
+    // A replay takes no ingress rows: it reads park_slot and folds each row
+    // into slot. park_valid says the replay owns park_slot, which the
+    // accumulator releases once, whatever becomes of the replay.
+    logic              replay;
+    logic              park_valid;
+    logic [SLOT_W-1:0] park_slot;
+    logic [GEN_W-1:0]  park_gen;
   } decision_t;
+
+  // End of one replay decision in the accumulator: the release of its
+  // parking slot when it owned one, and the return of its replay credit
+  typedef struct packed {
+    logic               park_valid;
+    logic [GROUP_W-1:0] group;
+    logic [SLOT_W-1:0]  slot;
+    logic [GEN_W-1:0]   gen;
+  } replay_end_t;
+
+  // Replay request of one chunk slot
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [SLOT_W-1:0]  slot;
+    logic [GEN_W-1:0]   gen;
+  } replay_req_t;
 
   // Result pending after its last row is written
   typedef struct packed {
@@ -589,7 +641,9 @@ package sbr_pkg;
   localparam int GC_NOTIFY_DROPS = 4;
   localparam int GC_PACKETS_IN = 5;
   localparam int GC_PACKETS_OUT = 6;
-  localparam int GLOBAL_COUNTERS = 7;
+  localparam int GC_PARKS = 7;
+  localparam int GC_REPLAYS = 8;
+  localparam int GLOBAL_COUNTERS = 9;
 
   // Per-group counter indices (CR_GROUP)
   localparam int PC_PACKETS = 0;
@@ -638,6 +692,23 @@ package sbr_pkg;
 
   function automatic logic is_half(dtype_e dtype);
     return (dtype == DT_BF16) || (dtype == DT_FP16);
+  endfunction
+
+  // A chunk that a child-order group folds in child order
+  function automatic logic is_ordered_sum(red_op_e opcode, dtype_e dtype);
+    return (opcode == RED_SUM) && (dtype != DT_INT32);
+  endfunction
+
+  // Last row of a packet: ceil(length / beat bytes) - 1, or for FP8
+  // ceil(length / lanes) - 1
+  function automatic logic [ROW_W-1:0] last_row_of(sbr_cfg_t cfg, dtype_e dtype,
+                                                   logic [LEN_W-1:0] length);
+    logic [LEN_W-1:0] length_less_one;
+    length_less_one = length - 1'b1;
+    if (is_fp8(dtype)) begin
+      return ROW_W'(length_less_one >> $clog2(lanes(cfg)));
+    end
+    return ROW_W'(length_less_one >> $clog2(beat_bytes(cfg)));
   endfunction
 
   function automatic tuser_out_t make_tuser(pkt_meta_t meta);
