@@ -787,11 +787,12 @@ module sbr_slot_alloc
 
   a_ref_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      g2a_valid && (op.kind == OK_RELEASE) |-> 32'(op.target.slot) < CFG.SLOTS);
+      g2a_valid && (op.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL}) |->
+      32'(op.target.slot) < CFG.SLOTS);
 
   a_group_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      g2a_valid && (op.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK}) |->
+      g2a_valid && (op.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK, OK_REPLAY, OK_PREL}) |->
       32'(op.group) < CFG.GROUPS);
 
   a_no_stale_alloc :
