@@ -16,6 +16,7 @@ rtl/sbr_ingress.sv
 rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv
 rtl/sbr_free_list.sv
+rtl/sbr_park_dir.sv
 rtl/sbr_slot_alloc.sv
 rtl/sbr_tracker.sv
 rtl/sbr_copy_queue.sv

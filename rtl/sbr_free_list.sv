@@ -16,18 +16,26 @@ module sbr_free_list
     input  logic                release_valid,
     input  logic [SlotBits-1:0] release_slot,
     input  logic                pop,
+    input  logic                pop_second,
     output logic                head_valid,
     output logic [SlotBits-1:0] head_slot,
+    output logic                second_valid,
+    output logic [SlotBits-1:0] second_slot,
     output logic [  CountW-1:0] available
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // A slot released in decision cycle X is in the head register at cycle
-  // X + QUARANTINE_CYCLES, so the op that enters stage A that many cycles
-  // after the releasing op is the first that can take it.
+  // A slot released in decision cycle X is in the head queue at cycle
+  // X + QUARANTINE_CYCLES, so the op that decides that many cycles after the
+  // releasing op is the first that can take it.
   localparam int Stages = QUARANTINE_CYCLES - 1;
+
+  // Four head registers keep two heads ready for an op that takes two slots
+  // every other cycle while the RAM refills them one per cycle.
+  localparam int HeadDepth = 4;
+  localparam int HeadCountW = $clog2(HeadDepth + 1);
 
   // ==========================================================================
   // Quarantine
@@ -55,28 +63,33 @@ module sbr_free_list
   // Queue
   // ==========================================================================
 
-  logic                push;
-  logic [SlotBits-1:0] push_slot;
-  logic [  CountW-1:0] free_count;
-  logic [SlotBits-1:0] wr_ptr;
-  logic [SlotBits-1:0] rd_ptr;
-  logic [  CountW-1:0] stored;
-  logic                fetch;
-  logic                fetch_q;
-  logic                head_free;
-  logic                bypass;
-  logic                write;
-  logic [SlotBits-1:0] rd_data;
+  logic                  push;
+  logic [  SlotBits-1:0] push_slot;
+  logic [    CountW-1:0] free_count;
+  logic [  SlotBits-1:0] wr_ptr;
+  logic [  SlotBits-1:0] rd_ptr;
+  logic [    CountW-1:0] stored;
+  logic                  fetch;
+  logic                  fetch_q;
+  logic                  bypass;
+  logic                  write;
+  logic [  SlotBits-1:0] rd_data;
+  logic [HeadCountW-1:0] head_count;
+  logic [  SlotBits-1:0] heads      [HeadDepth];
+  logic [HeadCountW-1:0] pops;
+  logic [HeadCountW-1:0] kept;
 
   assign push      = fill_valid || hold_valid[Stages-1];
   assign push_slot = fill_valid ? fill_slot : hold_slot[Stages-1];
 
-  // The head register refills from the RAM, or straight from the input when
+  assign pops = HeadCountW'(pop) + HeadCountW'(pop_second);
+  assign kept = head_count - pops;
+
+  // Heads refill from the RAM in order, or straight from the input when
   // nothing older is stored or on its way
-  assign head_free = !head_valid || pop;
-  assign fetch     = head_free && !fetch_q && (stored != '0);
-  assign bypass    = push && head_free && !fetch_q && (stored == '0);
-  assign write     = push && !bypass;
+  assign fetch  = (stored != '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
+  assign bypass = push && (stored == '0) && !fetch_q && (32'(kept) < HeadDepth);
+  assign write  = push && !bypass;
 
   sbr_ram_1r1w #(
       .WIDTH(SlotBits),
@@ -97,8 +110,7 @@ module sbr_free_list
       rd_ptr     <= '0;
       stored     <= '0;
       fetch_q    <= 1'b0;
-      head_valid <= 1'b0;
-      head_slot  <= '0;
+      head_count <= '0;
       free_count <= '0;
       available  <= '0;
     end else begin
@@ -108,23 +120,30 @@ module sbr_free_list
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      stored  <= stored + CountW'(write) - CountW'(fetch);
-      fetch_q <= fetch;
-
-      if (fetch_q) begin
-        head_valid <= 1'b1;
-        head_slot  <= rd_data;
-      end else if (bypass) begin
-        head_valid <= 1'b1;
-        head_slot  <= push_slot;
-      end else if (pop) begin
-        head_valid <= 1'b0;
-      end
-
-      free_count <= free_count + CountW'(push) - CountW'(pop);
-      available  <= available + CountW'(fill_valid || release_valid) - CountW'(pop);
+      stored     <= stored + CountW'(write) - CountW'(fetch);
+      fetch_q    <= fetch;
+      head_count <= kept + HeadCountW'(fetch_q || bypass);
+      free_count <= free_count + CountW'(push) - CountW'(pops);
+      available  <= available + CountW'(fill_valid || release_valid) - CountW'(pops);
     end
   end
+
+  // Shift out the taken heads and append the arriving slot
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < HeadDepth; i++) begin
+      if (32'(i) + 32'(pops) < HeadDepth) begin
+        heads[i] <= heads[i+32'(pops)];
+      end
+      if ((32'(i) == 32'(kept)) && (fetch_q || bypass)) begin
+        heads[i] <= fetch_q ? rd_data : push_slot;
+      end
+    end
+  end
+
+  assign head_valid   = (head_count != '0);
+  assign head_slot    = heads[0];
+  assign second_valid = (32'(head_count) > 1);
+  assign second_slot  = heads[1];
 
   // ==========================================================================
   // Assertions
@@ -133,6 +152,9 @@ module sbr_free_list
 `ifndef SYNTHESIS
   a_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  a_pop_second :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_second |-> pop && second_valid);
 
   a_pop_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) pop |=> !pop);
@@ -144,9 +166,14 @@ module sbr_free_list
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fill_valid && (hold_valid[Stages-1] || release_valid)));
 
-  a_head_tracks_count :
+  a_heads_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fetch_q |-> (head_valid == (free_count != '0)));
+      32'(head_count) + 32'(fetch_q) <= HeadDepth);
+
+  // Two heads whenever two slots are free and past quarantine
+  a_heads_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fetch_q |-> 32'(head_count) >= ((32'(free_count) < 2) ? 32'(free_count) : 2));
 
   a_available :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,7 +183,7 @@ module sbr_free_list
 
   a_stored_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(stored) + 32'(head_valid) + 32'(fetch_q) == 32'(free_count));
+      32'(stored) + 32'(head_count) + 32'(fetch_q) == 32'(free_count));
 `endif
 
 endmodule

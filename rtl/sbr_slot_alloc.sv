@@ -58,6 +58,7 @@ module sbr_slot_alloc
   localparam int SweepLen = (MapRows > CFG.SLOTS) ? MapRows : CFG.SLOTS;
   localparam int SweepW = $clog2(SweepLen + 1);
   localparam int FreeCountW = $clog2(CFG.SLOTS + 1);
+  localparam int ChildBits = (CFG.MAX_CHILDREN > 1) ? $clog2(CFG.MAX_CHILDREN) : 1;
 
   // One map copy and one map row (both copies of a window position)
   typedef struct packed {
@@ -101,7 +102,20 @@ module sbr_slot_alloc
   // Read cycle
   // ==========================================================================
 
+  // The drainer takes the read cycle when no op enters
+  logic                 drain_valid;
+  logic                 drain_entry;
+  logic [ SlotBits-1:0] drain_slot;
+  logic [GroupBits-1:0] drain_group;
+  logic                 drain_issue;
+
+  assign drain_issue = drain_valid && !g2a_valid && init_done;
+
   sbr_pkg::op_t                op;
+  logic         [ GROUP_W-1:0] read_group;
+  logic                        state_fwd;
+  group_state_e                state_now;
+  logic                        ptr_now;
   group_cfg_t                  cfg_active;
   logic         [         2:0] window_log2;
   logic         [ PosBits-1:0] pos_mask;
@@ -110,13 +124,18 @@ module sbr_slot_alloc
   logic         [   LAP_W-1:0] lap;
   logic         [MapAddrW-1:0] map_addr;
   logic                        map_read;
-  logic                        usage_read;
   drop_e                       hdr_drop;
-  logic                        ref_gen_match;
 
   assign op = g2a.op;
-  assign grp_rd_group = GROUP_W'(op.group[GroupBits-1:0]);
-  assign cfg_active = grp_rd_ptr ? g2a.cfg1 : g2a.cfg0;
+  assign read_group = g2a_valid ? op.group : GROUP_W'(drain_group);
+  assign grp_rd_group = read_group;
+
+  // The op two cycles ahead writes the group state in this cycle
+  assign state_fwd = grp_wr_valid && (grp_wr_group == read_group);
+  assign state_now = state_fwd ? grp_wr_state : grp_rd_state;
+  assign ptr_now = state_fwd ? grp_wr_ptr : grp_rd_ptr;
+
+  assign cfg_active = ptr_now ? g2a.cfg1 : g2a.cfg0;
   assign window_log2 = cfg_active.window_log2;
 
   // Window position, copy and lap of the chunk, or the walked row
@@ -134,14 +153,13 @@ module sbr_slot_alloc
   assign map_addr = {op.group[GroupBits-1:0], map_pos};
 
   assign map_read = g2a_valid && (op.kind inside {OK_HDR, OK_RELEASE, OK_WALK});
-  assign usage_read = g2a_valid && (op.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK});
 
   // Header checks that need no map or count
   always_comb begin
     hdr_drop = DROP_NONE;
-    if (grp_rd_state == GS_FREE) begin
+    if (state_now == GS_FREE) begin
       hdr_drop = DROP_GROUP_FREE;
-    end else if (grp_rd_state == GS_ABORTING) begin
+    end else if (state_now == GS_ABORTING) begin
       hdr_drop = DROP_GROUP_ABORTING;
     end else if (op.hdr.epoch != cfg_active.epoch) begin
       hdr_drop = DROP_STALE_EPOCH;
@@ -152,79 +170,257 @@ module sbr_slot_alloc
     end
   end
 
-  assign ref_gen_match = (slot_gen[op.target.slot[SlotBits-1:0]] == op.target.gen);
+  // Age behind the newest chunk that the group table saw
+  logic [SEQ_W-1:0] table_age;
 
-  // Newest chunk at the window position, taking the write of the op just ahead
-  // The group table read it two cycles ago, before that op decided.
-  logic               fwd_valid;
-  logic [GROUP_W-1:0] fwd_group;
-  logic               fwd_all;
-  logic [  POS_W-1:0] fwd_pos;
-  logic               fwd_set;
-  logic [  SEQ_W-1:0] fwd_seq;
-  logic               fwd_hit;
-  logic [  SEQ_W-1:0] table_age;
-  logic [  SEQ_W-1:0] fwd_age;
-  logic               newest_valid;
-
-  assign fwd_hit = fwd_valid && (fwd_group == op.group) &&
-      (fwd_all || (fwd_pos == POS_W'(map_pos)));
-
-  // Both ages are registered and selected in the decide cycle, so the
-  // position compare does not sit in front of the carry chain. Synthesis would
-  // otherwise share one subtractor behind the select.
   assign table_age = g2a.newest_seq - op.hdr.seq;
-  assign fwd_age = fwd_seq - op.hdr.seq;
-  assign newest_valid = fwd_hit ? fwd_set : g2a.newest_valid;
+
+  // Registered for the directory cycle
+  logic                        dir_op;
+  logic                        dir_drain;
+  logic                        dir_drain_entry;
+  logic         [SlotBits-1:0] dir_drain_slot;
+  sbr_pkg::op_t                dir_op_q;
+  logic         [ GROUP_W-1:0] dir_group;
+  group_cfg_t                  dir_cfg;
+  group_state_e                dir_state;
+  logic                        dir_ptr;
+  logic                        dir_copy;
+  logic         [   LAP_W-1:0] dir_lap;
+  logic         [MapAddrW-1:0] dir_map_addr;
+  drop_e                       dir_hdr_drop;
+  logic                        dir_table_valid;
+  logic         [   SEQ_W-1:0] dir_table_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_op          <= 1'b0;
+      dir_drain       <= 1'b0;
+      dir_drain_entry <= 1'b0;
+      dir_drain_slot  <= '0;
+      dir_op_q        <= '0;
+      dir_group       <= '0;
+      dir_cfg         <= '0;
+      dir_state       <= GS_FREE;
+      dir_ptr         <= 1'b0;
+      dir_copy        <= 1'b0;
+      dir_lap         <= '0;
+      dir_map_addr    <= '0;
+      dir_hdr_drop    <= DROP_NONE;
+      dir_table_valid <= 1'b0;
+      dir_table_age   <= '0;
+    end else begin
+      dir_op    <= g2a_valid;
+      dir_drain <= drain_issue;
+      if (g2a_valid || drain_issue) begin
+        dir_group <= read_group;
+        dir_state <= state_now;
+        dir_ptr   <= ptr_now;
+      end
+      if (drain_issue) begin
+        dir_drain_entry <= drain_entry;
+        dir_drain_slot  <= drain_slot;
+      end
+      if (g2a_valid) begin
+        dir_op_q        <= op;
+        dir_cfg         <= cfg_active;
+        dir_copy        <= copy_sel;
+        dir_lap         <= lap;
+        dir_map_addr    <= map_addr;
+        dir_hdr_drop    <= hdr_drop;
+        dir_table_valid <= g2a.newest_valid;
+        dir_table_age   <= table_age;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Directory cycle
+  // ==========================================================================
+
+  // Map row, taking the write of the op ahead that has not reached the RAM
+  map_row_t                map_rdata;
+  logic                    map_wb_valid;
+  logic     [MapAddrW-1:0] map_wb_addr;
+  map_row_t                map_wb_data;
+  map_row_t                dir_row;
+  logic     [SlotBits-1:0] dir_own_slot;
+
+  assign dir_row = (map_wb_valid && (map_wb_addr == dir_map_addr)) ? map_wb_data : map_rdata;
+  assign dir_own_slot = dir_copy ? dir_row.copy1.slot : dir_row.copy0.slot;
+
+  // Directory row of the chunk: the owned copy for a header, the reference
+  // for a release or replay
+  logic                op_dir_read;
+  logic [SlotBits-1:0] op_dir_slot;
+  logic                ops_near;
+  logic                usage_read;
+  logic                dec_op;
+
+  assign op_dir_read = dir_op && (dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY});
+  assign op_dir_slot = (dir_op_q.kind == OK_HDR) ? dir_own_slot :
+      dir_op_q.target.slot[SlotBits-1:0];
+  assign ops_near = dir_op || dec_op;
+
+  assign usage_read = (dir_op && (dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK,
+                                                         OK_PREL})) ||
+      (dir_drain && dir_drain_entry);
+
+  // Generation of the referenced slot. The only write that can meet it here
+  // is the drainer's in the decide cycle, on a parked slot.
+  logic                dec_drain;
+  logic                dec_drain_entry;
+  logic [SlotBits-1:0] dec_drain_slot;
+  logic [SlotBits-1:0] dir_ref_slot;
+  logic                dir_gen_match;
+
+  assign dir_ref_slot = dir_op_q.target.slot[SlotBits-1:0];
+  assign dir_gen_match = (slot_gen[dir_ref_slot] == dir_op_q.target.gen) &&
+      !(dec_drain && dec_drain_entry && (dec_drain_slot == dir_ref_slot));
+
+  // Command checks
+  logic    args_ok;
+  status_e dir_cmd_status;
+
+  assign args_ok = (dir_op_q.cmd.cfg.children != '0) &&
+      (32'(dir_op_q.cmd.cfg.children) <= CFG.MAX_CHILDREN) &&
+      (32'(dir_op_q.cmd.cfg.window_log2) <= PosBits);
+
+  always_comb begin
+    dir_cmd_status = ST_OK;
+    unique case (dir_op_q.cmd.cmd)
+      CO_CREATE: begin
+        if (dir_state != GS_FREE) begin
+          dir_cmd_status = ST_BAD_STATE;
+        end else if (!args_ok) begin
+          dir_cmd_status = ST_BAD_ARG;
+        end
+      end
+      CO_MODIFY: begin
+        if (dir_state != GS_ACTIVE) begin
+          dir_cmd_status = ST_BAD_STATE;
+        end else if (!args_ok || (dir_op_q.cmd.cfg.epoch == dir_cfg.epoch)) begin
+          dir_cmd_status = ST_BAD_ARG;
+        end
+      end
+      CO_RETIRE: begin
+        if (dir_state != GS_ACTIVE) begin
+          dir_cmd_status = ST_BAD_STATE;
+        end
+      end
+      CO_ABORT: begin
+        if (dir_state inside {GS_FREE, GS_ABORTING}) begin
+          dir_cmd_status = ST_BAD_STATE;
+        end
+      end
+      CO_QUOTA: begin
+        if (dir_state == GS_FREE) begin
+          dir_cmd_status = ST_BAD_STATE;
+        end
+      end
+      default: begin
+        dir_cmd_status = ST_OK;
+      end
+    endcase
+  end
+
+  // A drainer release read its group state a cycle before the op ahead of it
+  // decided, so it takes that op's write here
+  group_state_e dir_state_now;
+
+  assign dir_state_now = (grp_wr_valid && (grp_wr_group == dir_group)) ? grp_wr_state : dir_state;
+
+  // Newest chunk at the window position. The group table read it three
+  // cycles ago, so the last two writes of stage A are laid over it. Ages are
+  // taken for each and chosen in the decide cycle, so the match logic does
+  // not sit in front of the carry chain.
+  logic               fwd_valid     [2];
+  logic [GROUP_W-1:0] fwd_group     [2];
+  logic               fwd_all       [2];
+  logic [  POS_W-1:0] fwd_pos       [2];
+  logic               fwd_set       [2];
+  logic [  SEQ_W-1:0] fwd_seq       [2];
+  logic               dir_fwd_hit   [2];
+  logic [  SEQ_W-1:0] dir_fwd_age   [2];
+  logic               dir_newest_valid;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      dir_fwd_hit[i] = fwd_valid[i] && (fwd_group[i] == dir_op_q.group) &&
+          (fwd_all[i] || (fwd_pos[i] == POS_W'(dir_map_addr[PosBits-1:0])));
+      dir_fwd_age[i] = fwd_seq[i] - dir_op_q.hdr.seq;
+    end
+  end
+
+  assign dir_newest_valid = dir_fwd_hit[0] ? fwd_set[0] :
+      dir_fwd_hit[1] ? fwd_set[1] : dir_table_valid;
 
   // Registered for the decide cycle
-  logic                        decide;
   sbr_pkg::op_t                op_q;
+  logic         [ GROUP_W-1:0] group_q;
   group_cfg_t                  cfg_q;
   group_state_e                state_q;
   logic                        ptr_q;
   logic                        copy_q;
   logic         [   LAP_W-1:0] lap_q;
   logic         [MapAddrW-1:0] map_addr_q;
+  map_row_t                    row;
   drop_e                       hdr_drop_q;
   logic                        ref_gen_match_q;
+  status_e                     cmd_status;
   logic                        newest_valid_q;
-  logic                        fwd_hit_q;
+  logic                        fwd_hit_q     [2];
+  logic         [   SEQ_W-1:0] fwd_age_q     [2];
   logic         [   SEQ_W-1:0] table_age_q;
-  logic         [   SEQ_W-1:0] fwd_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decide          <= 1'b0;
+      dec_op          <= 1'b0;
+      dec_drain       <= 1'b0;
+      dec_drain_entry <= 1'b0;
+      dec_drain_slot  <= '0;
       op_q            <= '0;
+      group_q         <= '0;
       cfg_q           <= '0;
       state_q         <= GS_FREE;
       ptr_q           <= 1'b0;
       copy_q          <= 1'b0;
       lap_q           <= '0;
       map_addr_q      <= '0;
+      row             <= '0;
       hdr_drop_q      <= DROP_NONE;
       ref_gen_match_q <= 1'b0;
+      cmd_status      <= ST_OK;
       newest_valid_q  <= 1'b0;
-      fwd_hit_q       <= 1'b0;
+      fwd_hit_q       <= '{default: 1'b0};
+      fwd_age_q       <= '{default: '0};
       table_age_q     <= '0;
-      fwd_age_q       <= '0;
     end else begin
-      decide <= g2a_valid;
-      if (g2a_valid) begin
-        op_q            <= op;
-        cfg_q           <= cfg_active;
-        state_q         <= grp_rd_state;
-        ptr_q           <= grp_rd_ptr;
-        copy_q          <= copy_sel;
-        lap_q           <= lap;
-        map_addr_q      <= map_addr;
-        hdr_drop_q      <= hdr_drop;
-        ref_gen_match_q <= ref_gen_match;
-        newest_valid_q  <= newest_valid;
-        fwd_hit_q       <= fwd_hit;
-        table_age_q     <= table_age;
-        fwd_age_q       <= fwd_age;
+      dec_op    <= dir_op;
+      dec_drain <= dir_drain;
+      if (dir_op || dir_drain) begin
+        group_q <= dir_group;
+        state_q <= dir_state_now;
+        ptr_q   <= dir_ptr;
+      end
+      if (dir_drain) begin
+        dec_drain_entry <= dir_drain_entry;
+        dec_drain_slot  <= dir_drain_slot;
+      end
+      if (dir_op) begin
+        op_q            <= dir_op_q;
+        cfg_q           <= dir_cfg;
+        copy_q          <= dir_copy;
+        lap_q           <= dir_lap;
+        map_addr_q      <= dir_map_addr;
+        row             <= dir_row;
+        hdr_drop_q      <= dir_hdr_drop;
+        ref_gen_match_q <= dir_gen_match;
+        cmd_status      <= dir_cmd_status;
+        newest_valid_q  <= dir_newest_valid;
+        fwd_hit_q       <= dir_fwd_hit;
+        fwd_age_q       <= dir_fwd_age;
+        table_age_q     <= dir_table_age;
       end
     end
   end
@@ -233,20 +429,30 @@ module sbr_slot_alloc
   // Decide cycle: window map
   // ==========================================================================
 
-  map_row_t                   row;
   map_copy_t                  own;
   copy_state_e                other_state;
   logic        [SlotBits-1:0] other_slot;
   logic        [   LAP_W-1:0] other_lap;
   usage_t                     usage;
+  usage_t                     usage_rdata;
+  logic                       usage_fwd_valid;
+  logic        [ GROUP_W-1:0] usage_fwd_group;
+  usage_t                     usage_fwd;
   logic        [   LAP_W-1:0] lap_step;
   logic        [   LAP_W-1:0] ack_lap;
   logic                       head_valid;
   logic        [SlotBits-1:0] head_slot;
+  logic                       second_valid;
+  logic        [SlotBits-1:0] second_slot;
   logic                       is_hdr;
   logic                       is_release;
   logic                       is_walk;
   logic                       is_cmd;
+  logic                       is_replay;
+  logic                       is_prel;
+
+  // The count written in the cycle of the read is taken from its register
+  assign usage = (usage_fwd_valid && (usage_fwd_group == group_q)) ? usage_fwd : usage_rdata;
 
   assign own = copy_q ? row.copy1 : row.copy0;
   assign other_state = copy_q ? row.copy0.state : row.copy1.state;
@@ -270,14 +476,29 @@ module sbr_slot_alloc
     end
   end
 
-  assign age = fwd_hit_q ? fwd_age_q : table_age_q;
+  assign age = fwd_hit_q[0] ? fwd_age_q[0] : fwd_hit_q[1] ? fwd_age_q[1] : table_age_q;
   assign age_stale = newest_valid_q && !age[SEQ_W-1] && |(age[SEQ_W-2:0] & age_limit_mask);
   assign age_newer = !newest_valid_q || (age[SEQ_W-1] && |age[SEQ_W-2:0]);
 
-  assign is_hdr = decide && (op_q.kind == OK_HDR);
-  assign is_release = decide && (op_q.kind == OK_RELEASE);
-  assign is_walk = decide && (op_q.kind == OK_WALK);
-  assign is_cmd = decide && (op_q.kind == OK_CMD);
+  assign is_hdr = dec_op && (op_q.kind == OK_HDR);
+  assign is_release = dec_op && (op_q.kind == OK_RELEASE);
+  assign is_walk = dec_op && (op_q.kind == OK_WALK);
+  assign is_cmd = dec_op && (op_q.kind == OK_CMD);
+  assign is_replay = dec_op && (op_q.kind == OK_REPLAY);
+  assign is_prel = dec_op && (op_q.kind == OK_PREL);
+
+  // A first arrival of a child-order sum opens an ordered chunk, and one from
+  // a child above 0 also parks, so it needs two slots
+  logic ordered_open;
+  logic open_park;
+  logic room_one;
+  logic room_two;
+
+  assign ordered_open = cfg_q.child_order && !op_q.hdr.result &&
+      is_ordered_sum(op_q.hdr.opcode, op_q.hdr.dtype);
+  assign open_park = ordered_open && (op_q.hdr.child != '0);
+  assign room_one = (usage.used < usage.quota) && head_valid;
+  assign room_two = (32'(usage.used) + 2 <= 32'(usage.quota)) && second_valid;
 
   // Header decision
   logic          want_slot;
@@ -337,7 +558,7 @@ module sbr_slot_alloc
       if (want_slot) begin
         if (state_q == GS_DRAINING) begin
           drop = DROP_DRAINING;
-        end else if ((usage.used >= usage.quota) || !head_valid) begin
+        end else if (open_park ? !room_two : !room_one) begin
           drop = DROP_NO_SLOT;
         end
       end
@@ -348,25 +569,112 @@ module sbr_slot_alloc
   assign ack_valid = (hdr_drop_q == DROP_NONE) && !op_q.hdr.result &&
       (other_state == CP_OWNED) && (other_lap == ack_lap);
 
-  // Release, walk
+  // Release, parking release, walk
   logic [SlotBits-1:0] ref_slot;
-  logic release_exec;
-  logic walk_owned;
-  logic walk_clear;
-  logic became_idle;
+  logic                release_exec;
+  logic                prel_exec;
+  logic                drain_release;
+  logic                walk_owned;
+  logic                walk_clear;
+  logic                count_down;
+  logic                became_idle;
 
   assign ref_slot = op_q.target.slot[SlotBits-1:0];
   assign release_exec = is_release && ref_gen_match_q && (own.state == CP_OWNED) &&
       (own.slot == ref_slot);
+  assign prel_exec = is_prel && ref_gen_match_q;
+  assign drain_release = dec_drain && dec_drain_entry;
   assign walk_owned = is_walk && (op_q.cmd.walk == WALK_ABORT) && (own.state == CP_OWNED);
   assign walk_clear = is_walk && (op_q.cmd.walk == WALK_CLEAR);
-  assign became_idle = release_exec && (usage.used == QUOTA_W'(1)) &&
+  assign count_down = release_exec || prel_exec || drain_release;
+  assign became_idle = count_down && (usage.used == QUOTA_W'(1)) &&
       (state_q inside {GS_DRAINING, GS_ABORTING});
 
-  // Map write-back
+  // ==========================================================================
+  // Decide cycle: parking directory
+  // ==========================================================================
+
+  co_verdict_e         dir_verdict;
+  drop_e               verdict_drop;
+  logic                fold_overwrite;
+  logic                fold_complete;
+  logic                fold_replay_next;
+  logic                park_take;
+  logic [SlotBits-1:0] replay_slot;
+  logic                release_drains;
+  logic                existing;
+  logic [SlotBits-1:0] chunk_slot;
+  logic [SlotBits-1:0] park_head;
+
+  assign existing = is_hdr && use_owned && !op_q.hdr.result;
+  assign chunk_slot = alloc ? head_slot : (is_hdr ? own.slot : ref_slot);
+  assign park_head = alloc ? second_slot : head_slot;
+
+  sbr_park_dir #(
+      .CFG(CFG)
+  ) u_park_dir (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .op_read         (op_dir_read),
+      .op_read_slot    (op_dir_slot),
+      .ops_near        (ops_near),
+      .dec_existing    (existing),
+      .dec_alloc       (alloc),
+      .dec_ordered     (ordered_open),
+      .dec_open_park   (open_park),
+      .dec_replay      (is_replay && ref_gen_match_q),
+      .dec_release     (release_exec),
+      .dec_slot        (chunk_slot),
+      .dec_group       (group_q[GroupBits-1:0]),
+      .dec_child       (op_q.hdr.child[ChildBits-1:0]),
+      .dec_opcode      (op_q.hdr.opcode),
+      .dec_dtype       (op_q.hdr.dtype),
+      .dec_length      (op_q.hdr.length),
+      .dec_seq         (op_q.hdr.seq),
+      .dec_children    (cfg_q.children),
+      .park_room       (room_one),
+      .park_head       (park_head),
+      .verdict         (dir_verdict),
+      .verdict_drop    (verdict_drop),
+      .fold_overwrite  (fold_overwrite),
+      .fold_complete   (fold_complete),
+      .fold_replay_next(fold_replay_next),
+      .park_take       (park_take),
+      .replay_slot     (replay_slot),
+      .release_drains  (release_drains),
+      .drain_valid     (drain_valid),
+      .drain_entry     (drain_entry),
+      .drain_slot      (drain_slot),
+      .drain_group     (drain_group),
+      .drain_issue     (drain_issue)
+  );
+
+  // Verdict and the drop it stands for
+  co_verdict_e verdict;
+  drop_e       hdr_result;
+
+  always_comb begin
+    verdict    = CV_NONE;
+    hdr_result = drop;
+    if (is_hdr && want_slot && ordered_open) begin
+      if (alloc) begin
+        verdict = open_park ? CV_OPEN_PARK : CV_FOLD;
+      end else if (open_park && (drop == DROP_NO_SLOT)) begin
+        verdict = CV_DROP;
+      end
+    end else if (existing || is_replay) begin
+      verdict = dir_verdict;
+      if (existing) begin
+        hdr_result = verdict_drop;
+      end
+    end
+  end
+
+  // Map write-back, held until a cycle without a map read
   logic      map_write;
   map_row_t  row_next;
   map_copy_t own_next;
+  logic      map_wb_write;
 
   always_comb begin
     own_next = own;
@@ -390,58 +698,29 @@ module sbr_slot_alloc
   end
 
   assign map_write = alloc || release_exec || walk_clear;
+  assign map_wb_write = map_wb_valid && !map_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_wb_valid <= 1'b0;
+      map_wb_addr  <= '0;
+      map_wb_data  <= '0;
+    end else if (map_write) begin
+      map_wb_valid <= 1'b1;
+      map_wb_addr  <= map_addr_q;
+      map_wb_data  <= row_next;
+    end else if (map_wb_write) begin
+      map_wb_valid <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Decide cycle: commands
   // ==========================================================================
 
-  logic    args_ok;
-  status_e cmd_status;
-  logic    cmd_ok;
-  logic    quota_write;
-  logic    usage_clear;
-
-  assign args_ok = (op_q.cmd.cfg.children != '0) &&
-      (32'(op_q.cmd.cfg.children) <= CFG.MAX_CHILDREN) &&
-      (32'(op_q.cmd.cfg.window_log2) <= PosBits);
-
-  always_comb begin
-    cmd_status = ST_OK;
-    unique case (op_q.cmd.cmd)
-      CO_CREATE: begin
-        if (state_q != GS_FREE) begin
-          cmd_status = ST_BAD_STATE;
-        end else if (!args_ok) begin
-          cmd_status = ST_BAD_ARG;
-        end
-      end
-      CO_MODIFY: begin
-        if (state_q != GS_ACTIVE) begin
-          cmd_status = ST_BAD_STATE;
-        end else if (!args_ok || (op_q.cmd.cfg.epoch == cfg_q.epoch)) begin
-          cmd_status = ST_BAD_ARG;
-        end
-      end
-      CO_RETIRE: begin
-        if (state_q != GS_ACTIVE) begin
-          cmd_status = ST_BAD_STATE;
-        end
-      end
-      CO_ABORT: begin
-        if (state_q inside {GS_FREE, GS_ABORTING}) begin
-          cmd_status = ST_BAD_STATE;
-        end
-      end
-      CO_QUOTA: begin
-        if (state_q == GS_FREE) begin
-          cmd_status = ST_BAD_STATE;
-        end
-      end
-      default: begin
-        cmd_status = ST_OK;
-      end
-    endcase
-  end
+  logic cmd_ok;
+  logic quota_write;
+  logic usage_clear;
 
   assign cmd_ok = is_cmd && (cmd_status == ST_OK);
   assign usage_clear = cmd_ok && (op_q.cmd.cmd == CO_CREATE);
@@ -470,19 +749,25 @@ module sbr_slot_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
-      fwd_group <= '0;
-      fwd_all   <= 1'b0;
-      fwd_pos   <= '0;
-      fwd_set   <= 1'b0;
-      fwd_seq   <= '0;
+      fwd_valid <= '{default: 1'b0};
+      fwd_group <= '{default: '0};
+      fwd_all   <= '{default: 1'b0};
+      fwd_pos   <= '{default: '0};
+      fwd_set   <= '{default: 1'b0};
+      fwd_seq   <= '{default: '0};
     end else if (newest_wr_valid && !sweeping) begin
-      fwd_valid <= 1'b1;
-      fwd_group <= newest_wr_group;
-      fwd_all   <= newest_wr_all;
-      fwd_pos   <= newest_wr_pos;
-      fwd_set   <= newest_wr_set;
-      fwd_seq   <= newest_wr_seq;
+      fwd_valid[0] <= 1'b1;
+      fwd_group[0] <= newest_wr_group;
+      fwd_all[0]   <= newest_wr_all;
+      fwd_pos[0]   <= newest_wr_pos;
+      fwd_set[0]   <= newest_wr_set;
+      fwd_seq[0]   <= newest_wr_seq;
+      fwd_valid[1] <= fwd_valid[0];
+      fwd_group[1] <= fwd_group[0];
+      fwd_all[1]   <= fwd_all[0];
+      fwd_pos[1]   <= fwd_pos[0];
+      fwd_set[1]   <= fwd_set[0];
+      fwd_seq[1]   <= fwd_seq[0];
     end
   end
 
@@ -512,16 +797,19 @@ module sbr_slot_alloc
   end
 
   // Used count and quota write-back
+  logic   count_up;
   logic   usage_write;
   usage_t usage_next;
+
+  assign count_up = alloc || park_take;
 
   always_comb begin
     usage_next = usage;
     if (usage_clear) begin
       usage_next.used = '0;
-    end else if (alloc) begin
-      usage_next.used = usage.used + 1'b1;
-    end else if (release_exec) begin
+    end else if (count_up) begin
+      usage_next.used = usage.used + ((open_park && alloc) ? QUOTA_W'(2) : QUOTA_W'(1));
+    end else if (count_down) begin
       usage_next.used = usage.used - 1'b1;
     end
     if (quota_write) begin
@@ -529,7 +817,19 @@ module sbr_slot_alloc
     end
   end
 
-  assign usage_write = alloc || release_exec || quota_write;
+  assign usage_write = count_up || count_down || quota_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usage_fwd_valid <= 1'b0;
+      usage_fwd_group <= '0;
+      usage_fwd       <= '0;
+    end else begin
+      usage_fwd_valid <= usage_write;
+      usage_fwd_group <= group_q;
+      usage_fwd       <= usage_next;
+    end
+  end
 
   // ==========================================================================
   // RAMs
@@ -541,10 +841,10 @@ module sbr_slot_alloc
   map_row_t                map_wdata;
 
   always_comb begin
-    map_en       = map_read || map_write || sweeping;
-    map_we       = map_write || sweeping;
-    map_ram_addr = map_read ? map_addr : map_addr_q;
-    map_wdata    = row_next;
+    map_en       = map_read || map_wb_write || sweeping;
+    map_we       = map_wb_write || sweeping;
+    map_ram_addr = map_read ? map_addr : map_wb_addr;
+    map_wdata    = map_wb_data;
     if (sweeping) begin
       map_ram_addr = MapAddrW'(sweep_index);
       map_wdata    = '0;
@@ -560,37 +860,36 @@ module sbr_slot_alloc
       .we   (map_we),
       .addr (map_ram_addr),
       .wdata(map_wdata),
-      .rdata(row)
+      .rdata(map_rdata)
   );
 
-  logic                   usage_en;
-  logic                   usage_we;
-  logic   [GroupBits-1:0] usage_addr;
-  usage_t                 usage_wdata;
+  // Read in the directory cycle, written in the decide cycle
+  logic                 usage_we;
+  logic [GroupBits-1:0] usage_wr_addr;
+  usage_t               usage_wdata;
 
   always_comb begin
-    usage_en    = usage_read || usage_write;
-    usage_we    = usage_write;
-    usage_addr  = usage_read ? op.group[GroupBits-1:0] : op_q.group[GroupBits-1:0];
-    usage_wdata = usage_next;
+    usage_we      = usage_write;
+    usage_wr_addr = group_q[GroupBits-1:0];
+    usage_wdata   = usage_next;
     if (sweeping) begin
-      usage_en    = (32'(sweep_index) < CFG.GROUPS);
-      usage_we    = 1'b1;
-      usage_addr  = GroupBits'(sweep_index);
-      usage_wdata = '0;
+      usage_we      = (32'(sweep_index) < CFG.GROUPS);
+      usage_wr_addr = GroupBits'(sweep_index);
+      usage_wdata   = '0;
     end
   end
 
-  sbr_ram_1p #(
+  sbr_ram_1r1w #(
       .WIDTH($bits(usage_t)),
       .DEPTH(CFG.GROUPS)
   ) u_usage_ram (
-      .clk  (clk),
-      .en   (usage_en),
-      .we   (usage_we),
-      .addr (usage_addr),
-      .wdata(usage_wdata),
-      .rdata(usage)
+      .clk    (clk),
+      .rd_en  (usage_read),
+      .rd_addr(dir_group[GroupBits-1:0]),
+      .rd_data(usage_rdata),
+      .wr_en  (usage_we),
+      .wr_addr(usage_wr_addr),
+      .wr_data(usage_wdata)
   );
 
   // Shadow copy for software reads, so the op port is never borrowed
@@ -604,8 +903,8 @@ module sbr_slot_alloc
       .rd_en  (status_rd_valid),
       .rd_addr(status_rd_group[GroupBits-1:0]),
       .rd_data(status_usage),
-      .wr_en  (usage_en && usage_we),
-      .wr_addr(usage_addr),
+      .wr_en  (usage_we),
+      .wr_addr(usage_wr_addr),
       .wr_data(usage_wdata)
   );
 
@@ -617,6 +916,12 @@ module sbr_slot_alloc
   // ==========================================================================
 
   logic [FreeCountW-1:0] available;
+  logic                  to_free;
+  logic [  SlotBits-1:0] to_free_slot;
+
+  // A chunk with parked entries goes to the drainer instead
+  assign to_free = (release_exec && !release_drains) || prel_exec || dec_drain;
+  assign to_free_slot = dec_drain ? dec_drain_slot : ref_slot;
 
   sbr_free_list #(
       .CFG(CFG)
@@ -625,36 +930,59 @@ module sbr_slot_alloc
       .rst_n        (rst_n),
       .fill_valid   (sweeping && (32'(sweep_index) < CFG.SLOTS)),
       .fill_slot    (SlotBits'(sweep_index)),
-      .release_valid(release_exec),
-      .release_slot (ref_slot),
-      .pop          (alloc),
+      .release_valid(to_free),
+      .release_slot (to_free_slot),
+      .pop          (count_up),
+      .pop_second   (alloc && open_park),
       .head_valid   (head_valid),
       .head_slot    (head_slot),
+      .second_valid (second_valid),
+      .second_slot  (second_slot),
       .available    (available)
   );
 
   assign free_slots = (SLOT_W + 1)'(available);
 
-  // The new generation comes from registered values only: the free-list head
-  // for an allocation, and the reference for a release, whose generation
-  // matched the slot's in the read cycle.
+  // New generations come from registered values only: the free-list heads
+  // for an allocation or park, the reference for a release, whose
+  // generation matched the slot's in the directory cycle, and the drainer's
+  // parked slot.
   logic                gen_bump;
   logic [SlotBits-1:0] gen_slot;
   logic [   GEN_W-1:0] gen_head_next;
+  logic [   GEN_W-1:0] gen_second_next;
   logic [   GEN_W-1:0] gen_next;
+  logic                gen_second_bump;
 
-  assign gen_bump = alloc || release_exec;
-  assign gen_slot = alloc ? head_slot : ref_slot;
+  assign gen_bump = count_up || release_exec || prel_exec || drain_release;
   assign gen_head_next = slot_gen[head_slot] + 1'b1;
-  assign gen_next = alloc ? gen_head_next : op_q.target.gen + 1'b1;
+  assign gen_second_next = slot_gen[second_slot] + 1'b1;
+  assign gen_second_bump = alloc && open_park;
+
+  always_comb begin
+    gen_slot = ref_slot;
+    gen_next = op_q.target.gen + 1'b1;
+    if (count_up) begin
+      gen_slot = head_slot;
+      gen_next = gen_head_next;
+    end else if (drain_release) begin
+      gen_slot = dec_drain_slot;
+      gen_next = slot_gen[dec_drain_slot] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < CFG.SLOTS; i++) begin
         slot_gen[i] <= '0;
       end
-    end else if (gen_bump) begin
-      slot_gen[gen_slot] <= gen_next;
+    end else begin
+      if (gen_bump) begin
+        slot_gen[gen_slot] <= gen_next;
+      end
+      if (gen_second_bump) begin
+        slot_gen[second_slot] <= gen_second_next;
+      end
     end
   end
 
@@ -666,11 +994,12 @@ module sbr_slot_alloc
   cmd_rsp_t rsp_next;
 
   always_comb begin
-    a2t_next     = '0;
-    a2t_next.op  = op_q;
-    a2t_next.cfg = cfg_q;
+    a2t_next            = '0;
+    a2t_next.op         = op_q;
+    a2t_next.cfg        = cfg_q;
+    a2t_next.co_verdict = verdict;
     if (is_hdr) begin
-      a2t_next.drop       = drop;
+      a2t_next.drop       = hdr_result;
       a2t_next.late_mark  = late_mark;
       a2t_next.slot_valid = alloc || use_owned;
       a2t_next.alloc_new  = alloc;
@@ -679,6 +1008,21 @@ module sbr_slot_alloc
       a2t_next.ack_valid  = ack_valid;
       a2t_next.ack_slot   = SLOT_W'(other_slot);
       a2t_next.ack_gen    = slot_gen[other_slot];
+      if (verdict == CV_FOLD) begin
+        a2t_next.co_overwrite   = alloc || fold_overwrite;
+        a2t_next.co_complete    = alloc ? (cfg_q.children == CHILDREN_W'(1)) : fold_complete;
+        a2t_next.co_replay_next = !alloc && fold_replay_next;
+      end
+      if (verdict == CV_PARK) begin
+        a2t_next.park_valid = 1'b1;
+        a2t_next.park_slot  = SLOT_W'(head_slot);
+        a2t_next.park_gen   = gen_head_next;
+      end
+      if (verdict == CV_OPEN_PARK) begin
+        a2t_next.park_valid = 1'b1;
+        a2t_next.park_slot  = SLOT_W'(second_slot);
+        a2t_next.park_gen   = gen_second_next;
+      end
     end else if (is_release) begin
       a2t_next.slot_valid = release_exec;
       a2t_next.slot       = op_q.target.slot;
@@ -687,6 +1031,17 @@ module sbr_slot_alloc
       a2t_next.slot_valid = walk_owned;
       a2t_next.slot       = SLOT_W'(own.slot);
       a2t_next.gen        = slot_gen[own.slot];
+    end else if (is_replay && (verdict == CV_REPLAY)) begin
+      a2t_next.slot_valid     = 1'b1;
+      a2t_next.slot           = op_q.target.slot;
+      a2t_next.gen            = op_q.target.gen;
+      a2t_next.co_complete    = fold_complete;
+      a2t_next.co_replay_next = fold_replay_next;
+      a2t_next.park_valid     = 1'b1;
+      a2t_next.park_slot      = SLOT_W'(replay_slot);
+      a2t_next.park_gen       = slot_gen[replay_slot];
+    end else if (is_replay) begin
+      a2t_next.co_verdict = CV_DROP;
     end
   end
 
@@ -713,15 +1068,17 @@ module sbr_slot_alloc
       idle_valid    <= 1'b0;
       idle_group    <= '0;
     end else begin
-      a2t_valid     <= decide;
+      a2t_valid     <= dec_op;
       release_valid <= release_exec;
       cmd_rsp_valid <= is_cmd || is_walk;
       idle_valid    <= became_idle;
-      if (decide) begin
+      if (dec_op) begin
         a2t          <= a2t_next;
         release_slot <= SLOT_W'(ref_slot);
         cmd_rsp      <= rsp_next;
-        idle_group   <= op_q.group;
+      end
+      if (dec_op || dec_drain) begin
+        idle_group <= group_q;
       end
     end
   end
@@ -731,22 +1088,72 @@ module sbr_slot_alloc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Ownership shadow
-  logic        [CFG.SLOTS-1:0] owned;
-  int unsigned                 owned_count;
+  // Ownership shadow: every slot is free or quarantined, owned by a map copy,
+  // parked in a directory entry, held by an accepted replay until its
+  // parking release, or a chunk slot waiting for the drainer
+  typedef enum logic [2:0] {
+    SH_FREE,
+    SH_OWNED,
+    SH_PARKED,
+    SH_REPLAY,
+    SH_DRAIN
+  } shadow_e;
+
+  shadow_e           shadow      [CFG.SLOTS];
+  int unsigned       owned_count;
+  int unsigned       parked_count;
+  int unsigned       replay_count;
+  int unsigned       drain_count;
+  int unsigned       free_count;
+  int                used_total;
+  logic              replay_take;
+  logic              chunk_drained;
+
+  assign replay_take = is_replay && (verdict == CV_REPLAY);
+  assign chunk_drained = dec_drain && !dec_drain_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owned       <= '0;
-      owned_count <= 0;
+      for (int i = 0; i < CFG.SLOTS; i++) begin
+        shadow[i] <= SH_FREE;
+      end
+      owned_count  <= 0;
+      parked_count <= 0;
+      replay_count <= 0;
+      drain_count  <= 0;
+      free_count   <= CFG.SLOTS;
+      used_total   <= 0;
     end else begin
       if (alloc) begin
-        owned[head_slot] <= 1'b1;
+        shadow[head_slot] <= SH_OWNED;
+      end
+      if (alloc && open_park) begin
+        shadow[second_slot] <= SH_PARKED;
+      end
+      if (park_take) begin
+        shadow[head_slot] <= SH_PARKED;
       end
       if (release_exec) begin
-        owned[ref_slot] <= 1'b0;
+        shadow[ref_slot] <= release_drains ? SH_DRAIN : SH_FREE;
+      end
+      if (replay_take) begin
+        shadow[replay_slot] <= SH_REPLAY;
+      end
+      if (prel_exec) begin
+        shadow[ref_slot] <= SH_FREE;
+      end
+      if (dec_drain) begin
+        shadow[dec_drain_slot] <= SH_FREE;
       end
       owned_count <= owned_count + 32'(alloc) - 32'(release_exec);
+      parked_count <= parked_count + 32'(alloc && open_park) + 32'(park_take) -
+          32'(replay_take) - 32'(drain_release);
+      replay_count <= replay_count + 32'(replay_take) - 32'(prel_exec);
+      drain_count <= drain_count + 32'(release_exec && release_drains) - 32'(chunk_drained);
+      free_count <= free_count + 32'(to_free) - 32'(count_up) - 32'(alloc && open_park);
+      if (usage_write && !sweeping) begin
+        used_total <= used_total + int'(usage_next.used) - int'(usage.used);
+      end
     end
   end
 
@@ -756,26 +1163,62 @@ module sbr_slot_alloc
   a_no_op_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |-> init_done);
 
-  a_single_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !owned[head_slot]);
+  a_one_in_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_op && dec_drain));
 
-  a_no_double_release :
-  assert property (@(posedge clk) disable iff (!rst_n) release_exec |-> owned[own.slot]);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> shadow[head_slot] == SH_FREE);
+
+  a_open_park_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc && open_park |-> shadow[second_slot] == SH_FREE);
+
+  a_park_free :
+  assert property (@(posedge clk) disable iff (!rst_n) park_take |-> shadow[head_slot] == SH_FREE);
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_exec |-> shadow[ref_slot] == SH_OWNED);
+
+  a_replay_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_take |-> (shadow[replay_slot] == SH_PARKED) && (shadow[ref_slot] == SH_OWNED));
+
+  // Every parking slot is released once: by its replay's release or the drainer
+  a_prel_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_prel |-> ref_gen_match_q && (shadow[ref_slot] == SH_REPLAY));
+
+  a_drain_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_release |-> shadow[dec_drain_slot] == SH_PARKED);
+
+  a_drain_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_drained |-> shadow[dec_drain_slot] == SH_DRAIN);
+
+  a_slot_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> (32'(available) == free_count) &&
+      (free_count + owned_count + parked_count + replay_count + drain_count == CFG.SLOTS));
+
+  a_used_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> used_total == int'(owned_count + parked_count + replay_count));
+
+  a_one_map_write :
+  assert property (@(posedge clk) disable iff (!rst_n) map_write |-> !map_wb_valid);
 
   a_release_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_exec |-> slot_gen[ref_slot] == op_q.target.gen);
 
   a_used_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) release_exec |-> usage.used != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) count_down |-> usage.used != '0);
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       usage_write |-> 32'(usage_next.used) <= CFG.SLOTS);
-
-  a_slot_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> 32'(available) + owned_count == CFG.SLOTS);
 
   a_clear_unowned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -784,6 +1227,9 @@ module sbr_slot_alloc
   a_idle_before_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_cmd && (op_q.cmd.cmd inside {CO_FLIP, CO_FREE}) |-> usage.used == '0);
+
+  a_create_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) usage_clear |-> usage.used == '0);
 
   a_ref_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -808,7 +1254,7 @@ module sbr_slot_alloc
 
   a_a2t_known :
   assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |-> !$isunknown(
-      {a2t.op, a2t.drop, a2t.slot_valid, a2t.ack_valid}
+      {a2t.op, a2t.drop, a2t.slot_valid, a2t.ack_valid, a2t.co_verdict, a2t.park_valid}
   ));
 `endif
 

@@ -23,8 +23,8 @@ from alloc_model import (  # noqa: E402
     ST_BAD_ARG, ST_BAD_STATE, ST_OK, WALK_ABORT, WALK_CLEAR, AllocModel, GroupCfg)
 
 QUARANTINE_CYCLES = 16
-# Group table read and write cycles, then stage A read and decide cycles
-LATENCY = 4
+# Group table read and write cycles, then stage A read, directory and decide cycles
+LATENCY = 5
 GEN_W = 8
 SEED = 0x51A7
 
