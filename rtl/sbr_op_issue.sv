@@ -8,36 +8,44 @@ module sbr_op_issue
     parameter sbr_cfg_t CFG = SBR_CFG,
     parameter type op_t = sbr_pkg::op_t,
     parameter type hdr_req_t = sbr_pkg::hdr_req_t,
-    parameter type slot_ref_t = sbr_pkg::slot_ref_t
+    parameter type slot_ref_t = sbr_pkg::slot_ref_t,
+    parameter type replay_req_t = sbr_pkg::replay_req_t,
+    parameter type replay_end_t = sbr_pkg::replay_end_t
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      hdr_valid,
-    output logic      hdr_ready,
-    input  hdr_req_t  hdr,
-    input  logic      trk_spawn_valid,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        hdr_valid,
+    output logic        hdr_ready,
+    input  hdr_req_t    hdr,
+    input  logic        trk_spawn_valid,
     // Spawned ops carry only kind, group, sequence and target; the other
     // fields of the tracker's op are left unread on purpose.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  op_t       trk_spawn,
+    input  op_t         trk_spawn,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      sent_valid,
-    output logic      sent_ready,
-    input  slot_ref_t sent_ref,
-    input  logic      dp_poison_valid,
-    output logic      dp_poison_ready,
-    input  slot_ref_t dp_poison_ref,
-    input  logic      bld_poison_valid,
-    output logic      bld_poison_ready,
-    input  slot_ref_t bld_poison_ref,
-    input  logic      expire_valid,
-    output logic      expire_ready,
-    input  slot_ref_t expire_ref,
-    input  logic      cmd_op_valid,
-    output logic      cmd_op_ready,
-    input  op_t       cmd_op,
-    output logic      op_valid,
-    output op_t       op
+    input  logic        sent_valid,
+    output logic        sent_ready,
+    input  slot_ref_t   sent_ref,
+    input  logic        dp_poison_valid,
+    output logic        dp_poison_ready,
+    input  slot_ref_t   dp_poison_ref,
+    input  logic        bld_poison_valid,
+    output logic        bld_poison_ready,
+    input  slot_ref_t   bld_poison_ref,
+    input  logic        expire_valid,
+    output logic        expire_ready,
+    input  slot_ref_t   expire_ref,
+    input  logic        cmd_op_valid,
+    output logic        cmd_op_ready,
+    input  op_t         cmd_op,
+    input  logic        replay_valid,
+    output logic        replay_ready,
+    input  replay_req_t replay_req,
+    input  logic        rend_valid,
+    output logic        rend_ready,
+    input  replay_end_t rend,
+    output logic        op_valid,
+    output op_t         op
 );
 
   // --------------------------------------------------------------------------
@@ -223,6 +231,10 @@ module sbr_op_issue
       end
     end
   end
+
+  // Replays are not issued yet
+  assign replay_ready = 1'b0;
+  assign rend_ready   = 1'b0;
 
   // ==========================================================================
   // Assertions

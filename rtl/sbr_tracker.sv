@@ -12,7 +12,8 @@ module sbr_tracker
     parameter type      deadline_wr_t = sbr_pkg::deadline_wr_t,
     parameter type      copy_req_t    = sbr_pkg::copy_req_t,
     parameter type      pkt_meta_t    = sbr_pkg::pkt_meta_t,
-    parameter type      cnt_evt_t     = sbr_pkg::cnt_evt_t
+    parameter type      cnt_evt_t     = sbr_pkg::cnt_evt_t,
+    parameter type      replay_req_t  = sbr_pkg::replay_req_t
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -38,7 +39,14 @@ module sbr_tracker
     output logic         notify_req_valid,
     output pkt_meta_t    notify_req,
     output logic         evt_valid,
-    output cnt_evt_t     evt
+    output cnt_evt_t     evt,
+
+    // Child-order replays and their counter pulses
+    output logic        replay_valid,
+    input  logic        replay_ready,
+    output replay_req_t replay_req,
+    output logic        park_event,
+    output logic        replay_event
 );
 
   // ==========================================================================
@@ -700,6 +708,12 @@ module sbr_tracker
       end
     end
   end
+
+  // Replays are not offered yet
+  assign replay_valid = 1'b0;
+  assign replay_req   = '0;
+  assign park_event   = 1'b0;
+  assign replay_event = 1'b0;
 
   // ==========================================================================
   // Assertions
