@@ -17,6 +17,7 @@ rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv
 rtl/sbr_free_list.sv
 rtl/sbr_slot_alloc.sv
+rtl/sbr_replay_pick.sv
 rtl/sbr_tracker.sv
 rtl/sbr_copy_queue.sv
 rtl/sbr_notify_queue.sv

@@ -58,6 +58,7 @@ module sbr_op_issue
   localparam int BgShare = 4;
   localparam int SpawnCountW = $clog2(SpawnDepth + 1);
   localparam int SkipW = $clog2(BgShare);
+  localparam int CreditW = $clog2(REPLAY_CREDITS + 1);
 
   localparam int SideSent = 0;
   localparam int SideDpPoison = 1;
@@ -165,28 +166,67 @@ module sbr_op_issue
   assign expire_ready = pick_bg && !cmd_op_valid;
 
   // ==========================================================================
+  // Replays and parking releases
+  // ==========================================================================
+
+  // A replay holds one of the decision-queue entries reserved for replays
+  // from its issue until the accumulator returns its end. An end that owns a
+  // parking slot leaves as a release op, and one that does not only returns
+  // the credit.
+  logic [CreditW-1:0] replay_credits;
+  logic               credit_free;
+  logic               rend_pop;
+  logic               prel_waiting;
+  logic               pick_prel;
+  logic               pick_replay;
+
+  assign credit_free  = (32'(replay_credits) < REPLAY_CREDITS);
+  assign prel_waiting = rend_valid && rend.park_valid;
+  assign rend_ready   = rend_valid && (!rend.park_valid || pick_prel);
+  assign rend_pop     = rend_valid && rend_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_credits <= '0;
+    end else if (pick_replay && !rend_pop) begin
+      replay_credits <= replay_credits + 1'b1;
+    end else if (rend_pop && !pick_replay) begin
+      replay_credits <= replay_credits - 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Issue
   // ==========================================================================
 
   logic             issue_slot;
   logic [SkipW-1:0] bg_skipped;
   logic             force_bg;
+  logic             replay_waiting;
+  logic             first_waiting;
   logic             pick_spawn;
   logic             pick_hdr;
   logic             pick_any;
   op_t              next_op;
 
   // One op every two cycles; a waiting background op takes every fourth slot
-  // even over spawned ops, which still drain at three slots in four.
+  // even over spawned ops, which still drain at three slots in four. Parking
+  // releases and replays go ahead of the spawn queue, because the credits
+  // bound them.
   assign issue_slot = !op_valid;
   assign force_bg = bg_waiting && (32'(bg_skipped) == BgShare - 1);
-  assign pick_bg = issue_slot && bg_waiting && (force_bg || (spawn_empty && !hdr_valid));
-  assign pick_spawn = issue_slot && !spawn_empty && !force_bg;
-  assign pick_hdr = issue_slot && spawn_empty && hdr_valid && !force_bg;
-  assign pick_any = pick_bg || pick_spawn || pick_hdr;
+  assign replay_waiting = replay_valid && credit_free;
+  assign first_waiting = prel_waiting || replay_waiting || !spawn_empty;
+  assign pick_bg = issue_slot && bg_waiting && (force_bg || (!first_waiting && !hdr_valid));
+  assign pick_prel = issue_slot && prel_waiting && !force_bg;
+  assign pick_replay = issue_slot && replay_waiting && !prel_waiting && !force_bg;
+  assign pick_spawn = issue_slot && !spawn_empty && !prel_waiting && !replay_waiting && !force_bg;
+  assign pick_hdr = issue_slot && !first_waiting && hdr_valid && !force_bg;
+  assign pick_any = pick_bg || pick_prel || pick_replay || pick_spawn || pick_hdr;
 
   assign spawn_pop = pick_spawn;
   assign hdr_ready = pick_hdr;
+  assign replay_ready = pick_replay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,7 +243,21 @@ module sbr_op_issue
   // Op assembly
   always_comb begin
     next_op = '0;
-    if (pick_spawn) begin
+    if (pick_prel) begin
+      next_op.kind          = OK_PREL;
+      next_op.group         = rend.group;
+      next_op.target.slot   = rend.slot;
+      next_op.target.gen    = rend.gen;
+      next_op.target.mark   = MARK_NONE;
+      next_op.target.reason = NT_NONE;
+    end else if (pick_replay) begin
+      next_op.kind          = OK_REPLAY;
+      next_op.group         = replay_req.group;
+      next_op.target.slot   = replay_req.slot;
+      next_op.target.gen    = replay_req.gen;
+      next_op.target.mark   = MARK_NONE;
+      next_op.target.reason = NT_NONE;
+    end else if (pick_spawn) begin
       next_op.kind    = spawn_head.kind;
       next_op.group   = spawn_head.group;
       next_op.hdr.seq = spawn_head.seq;
@@ -232,10 +286,6 @@ module sbr_op_issue
     end
   end
 
-  // Replays are not issued yet
-  assign replay_ready = 1'b0;
-  assign rend_ready   = 1'b0;
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -245,7 +295,9 @@ module sbr_op_issue
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
 
   a_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({pick_bg, pick_spawn, pick_hdr}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pick_bg, pick_prel, pick_replay, pick_spawn, pick_hdr}
+  ));
 
   a_spawn_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) trk_spawn_valid |=> !trk_spawn_valid);
@@ -306,6 +358,48 @@ module sbr_op_issue
       cmd_op_valid && !cmd_op_ready |=> cmd_op_valid && $stable(
       cmd_op
   ));
+
+  a_rend_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rend_valid && !rend_ready |=> rend_valid && $stable(
+      rend
+  ));
+
+  // A replay request may be withdrawn when its chunk is released, but it
+  // never changes while offered
+  a_replay_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && !replay_ready |=> !replay_valid || $stable(
+      replay_req
+  ));
+
+  a_replay_known :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> !$isunknown(replay_req));
+
+  a_rend_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rend_valid |-> !$isunknown(rend));
+
+  a_replay_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> (32'(replay_req.group) < CFG.GROUPS) && (32'(replay_req.slot) < CFG.SLOTS));
+
+  // Replay credits
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(replay_credits) <= REPLAY_CREDITS);
+
+  a_replay_takes_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_replay |-> credit_free);
+
+  a_end_of_issued_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) rend_pop |-> (replay_credits != '0));
+
+  a_prel_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_slot && prel_waiting && !force_bg |-> pick_prel);
+
+  a_replay_before_spawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_slot && replay_waiting && !prel_waiting && !force_bg |-> pick_replay);
 `endif
 
 endmodule

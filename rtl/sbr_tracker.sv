@@ -72,6 +72,7 @@ module sbr_tracker
     logic [TICK_W-1:0]   resend_tick;
     logic                deadline_armed;
     logic [TICK_W-1:0]   deadline;
+    logic                ordered;
   } slot_entry_t;
 
   localparam int EntryW = $bits(slot_entry_t);
@@ -117,8 +118,9 @@ module sbr_tracker
     child_in = a2t.op.target.child;
     unique case (a2t.op.kind)
       OK_HDR: begin
-        read_in  = a2t.slot_valid && (a2t.drop == DROP_NONE);
-        addr_in  = SlotW'(a2t.slot);
+        read_in = a2t.slot_valid && ((a2t.drop == DROP_NONE) || ((a2t.co_verdict == CV_DROP) &&
+            ((a2t.drop == DROP_DUPLICATE) || (a2t.drop == DROP_MISMATCH))));
+        addr_in = SlotW'(a2t.slot);
         child_in = a2t.op.hdr.child[CHILD_W-1:0];
       end
       OK_WALK: begin
@@ -128,7 +130,7 @@ module sbr_tracker
       OK_RELEASE: begin
         read_in = a2t.slot_valid;
       end
-      OK_ACK, OK_SENT, OK_POISON, OK_EXPIRE: begin
+      OK_ACK, OK_SENT, OK_POISON, OK_EXPIRE, OK_REPLAY: begin
         read_in = 1'b1;
       end
       default: begin
@@ -157,6 +159,7 @@ module sbr_tracker
   logic [   SEQ_W-1:0] stage_ack_seq;
   logic [BITMAP_W-1:0] stage_mask;
   logic [BITMAP_W-1:0] stage_onehot;
+  logic                stage_ordered;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,14 +173,15 @@ module sbr_tracker
 
   always_ff @(posedge clk) begin
     if (a2t_valid) begin
-      stage_a2t            <= a2t;
-      stage_addr           <= addr_in;
-      stage_now            <= now_tick;
+      stage_a2t <= a2t;
+      stage_addr <= addr_in;
+      stage_now <= now_tick;
       stage_alloc_deadline <= now_tick + TICK_W'(a2t.cfg.acc_timeout);
-      stage_resend_base    <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
-      stage_ack_seq        <= a2t.op.hdr.seq - (SEQ_W'(1) << a2t.cfg.window_log2);
-      stage_mask           <= mask_in;
-      stage_onehot         <= BITMAP_W'(1) << child_in;
+      stage_resend_base <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
+      stage_ack_seq <= a2t.op.hdr.seq - (SEQ_W'(1) << a2t.cfg.window_log2);
+      stage_mask <= mask_in;
+      stage_onehot <= BITMAP_W'(1) << child_in;
+      stage_ordered <= a2t.cfg.child_order && is_ordered_sum(a2t.op.hdr.opcode, a2t.op.hdr.dtype);
     end
   end
 
@@ -244,6 +248,8 @@ module sbr_tracker
   logic          accept;
   logic          overwrite;
   logic          complete;
+  logic          park;
+  co_verdict_e   verdict;
   logic          release_now;
   release_mark_e release_mark;
   notify_e       release_reason;
@@ -292,9 +298,10 @@ module sbr_tracker
     next_meta.status = NT_NONE;
   end
 
-  assign hdr  = stage_a2t.op.hdr;
-  assign cfg  = stage_a2t.cfg;
-  assign kind = stage_a2t.op.kind;
+  assign hdr     = stage_a2t.op.hdr;
+  assign cfg     = stage_a2t.cfg;
+  assign kind    = stage_a2t.op.kind;
+  assign verdict = stage_a2t.co_verdict;
 
   always_comb begin
     if ((kind == OK_HDR) || (kind == OK_WALK)) begin
@@ -326,6 +333,7 @@ module sbr_tracker
     accept          = 1'b0;
     overwrite       = 1'b0;
     complete        = 1'b0;
+    park            = 1'b0;
     release_now     = 1'b0;
     release_mark    = MARK_NONE;
     release_reason  = NT_NONE;
@@ -356,11 +364,19 @@ module sbr_tracker
             next_entry.sent_timeout   = TICK_W'(cfg.is_root ? cfg.acc_timeout : cfg.wait_timeout);
             next_entry.deadline       = stage_alloc_deadline;
             next_entry.deadline_armed = (cfg.acc_timeout != '0);
+            next_entry.ordered        = stage_ordered;
             accept                    = 1'b1;
             overwrite                 = 1'b1;
             complete                  = (stage_onehot == stage_mask);
-            next_entry.state          = complete ? SS_COMPLETING : SS_ACCUM;
-            dl_change                 = 1'b1;
+            // Child 0 opens an ordered chunk by its fold, any other child by its park
+            if (verdict == CV_FOLD) begin
+              complete = stage_a2t.co_complete;
+            end else if (verdict == CV_OPEN_PARK) begin
+              park     = 1'b1;
+              complete = 1'b0;
+            end
+            next_entry.state = complete ? SS_COMPLETING : SS_ACCUM;
+            dl_change        = 1'b1;
           end else if (!gen_match) begin
             drop = hdr.result ? DROP_RESULT_UNEXPECTED : DROP_STALE_CHUNK;
           end else if (!seq_match && (entry.state != SS_FREE)) begin
@@ -387,7 +403,26 @@ module sbr_tracker
           end else begin
             unique case (entry.state)
               SS_ACCUM: begin
-                if (bit_set) begin
+                // Stage A decides every contribution to an ordered chunk before completion
+                if (entry.ordered) begin
+                  if (verdict == CV_FOLD) begin
+                    accept            = 1'b1;
+                    overwrite         = stage_a2t.co_overwrite;
+                    complete          = stage_a2t.co_complete;
+                    next_entry.bitmap = entry.bitmap | stage_onehot;
+                    if (complete) begin
+                      next_entry.state = SS_COMPLETING;
+                      dl_change        = 1'b1;
+                    end
+                  end else if (verdict == CV_PARK) begin
+                    accept            = 1'b1;
+                    overwrite         = 1'b1;
+                    park              = 1'b1;
+                    next_entry.bitmap = entry.bitmap | stage_onehot;
+                  end else begin
+                    drop = DROP_DUPLICATE;
+                  end
+                end else if (bit_set) begin
                   drop = DROP_DUPLICATE;
                 end else begin
                   accept            = 1'b1;
@@ -431,6 +466,19 @@ module sbr_tracker
                 drop = DROP_STALE_CHUNK;
               end
             endcase
+          end
+        end
+      end
+
+      // Replay of a parked child, decided whether stage A took it or not
+      OK_REPLAY: begin
+        if ((verdict == CV_REPLAY) && gen_match && entry.ordered && (entry.state == SS_ACCUM)) begin
+          accept    = 1'b1;
+          overwrite = stage_a2t.co_overwrite;
+          complete  = stage_a2t.co_complete;
+          if (complete) begin
+            next_entry.state = SS_COMPLETING;
+            dl_change        = 1'b1;
           end
         end
       end
@@ -529,8 +577,8 @@ module sbr_tracker
   assign meta_down = next_entry.is_root || next_entry.parent_done;
 
   always_comb begin
-    // Header decision
-    next_dec_valid     = stage_valid && (kind == OK_HDR);
+    // Header or replay decision
+    next_dec_valid     = stage_valid && ((kind == OK_HDR) || (kind == OK_REPLAY));
     next_dec           = '0;
     next_dec.accept    = accept;
     next_dec.overwrite = overwrite;
@@ -540,6 +588,21 @@ module sbr_tracker
     next_dec.opcode    = hdr.opcode;
     next_dec.dtype     = hdr.dtype;
     next_dec.last_row  = hdr.last_row;
+    if (park) begin
+      next_dec.slot = stage_a2t.park_slot;
+      next_dec.gen  = stage_a2t.park_gen;
+    end
+    if (kind == OK_REPLAY) begin
+      next_dec.slot       = stage_a2t.op.target.slot;
+      next_dec.gen        = stage_a2t.op.target.gen;
+      next_dec.opcode     = RED_SUM;
+      next_dec.dtype      = entry.dtype;
+      next_dec.last_row   = last_row_of(CFG, entry.dtype, entry.length);
+      next_dec.replay     = 1'b1;
+      next_dec.park_valid = stage_a2t.park_valid;
+      next_dec.park_slot  = stage_a2t.park_slot;
+      next_dec.park_gen   = stage_a2t.park_gen;
+    end
     if (meta_down) begin
       next_dec.meta       = next_meta;
       next_dec.meta.kind  = PK_DOWN_RESULT;
@@ -709,11 +772,65 @@ module sbr_tracker
     end
   end
 
-  // Replays are not offered yet
-  assign replay_valid = 1'b0;
-  assign replay_req   = '0;
-  assign park_event   = 1'b0;
-  assign replay_event = 1'b0;
+  // ==========================================================================
+  // Replays
+  // ==========================================================================
+
+  // A fold or replay whose next child is parked leaves a pending replay,
+  // and the release of the chunk withdraws it
+  logic                     next_replay_set;
+  replay_req_t              next_replay_set_req;
+  logic                     replay_set;
+  replay_req_t              replay_set_req;
+  logic                     replay_clear;
+  logic        [SLOT_W-1:0] replay_clear_slot;
+
+  assign next_replay_set = stage_valid && accept && stage_a2t.co_replay_next &&
+      (((kind == OK_HDR) && (verdict == CV_FOLD)) || (kind == OK_REPLAY));
+
+  always_comb begin
+    next_replay_set_req       = '0;
+    next_replay_set_req.group = next_entry.group;
+    next_replay_set_req.slot  = SLOT_W'(stage_addr);
+    next_replay_set_req.gen   = next_entry.gen;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_set        <= 1'b0;
+      replay_set_req    <= '0;
+      replay_clear      <= 1'b0;
+      replay_clear_slot <= '0;
+      park_event        <= 1'b0;
+      replay_event      <= 1'b0;
+    end else begin
+      replay_set   <= next_replay_set;
+      replay_clear <= stage_valid && release_now;
+      park_event   <= stage_valid && (kind == OK_HDR) && park;
+      replay_event <= stage_valid && (kind == OK_REPLAY) && (verdict == CV_REPLAY);
+      if (next_replay_set) begin
+        replay_set_req <= next_replay_set_req;
+      end
+      if (stage_valid && release_now) begin
+        replay_clear_slot <= SLOT_W'(stage_addr);
+      end
+    end
+  end
+
+  sbr_replay_pick #(
+      .CFG         (CFG),
+      .replay_req_t(replay_req_t)
+  ) u_replay_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set_valid   (replay_set),
+      .set_req     (replay_set_req),
+      .clear_valid (replay_clear),
+      .clear_slot  (replay_clear_slot),
+      .replay_valid(replay_valid),
+      .replay_ready(replay_ready),
+      .replay_req  (replay_req)
+  );
 
   // ==========================================================================
   // Assertions
@@ -744,11 +861,11 @@ module sbr_tracker
 
   a_decision_per_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (a2t_valid && (a2t.op.kind == OK_HDR)) |-> ##2 dec_valid);
+      (a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY))) |-> ##2 dec_valid);
 
   a_decision_from_header :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(
-      a2t_valid && (a2t.op.kind == OK_HDR), 2
+      a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY)), 2
   ));
 
   a_spawn_spacing :
@@ -796,6 +913,138 @@ module sbr_tracker
   a_one_queue_request_per_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid |-> !(next_copy_valid && next_notify_valid));
+
+  // --------------------------------------------------------------------------
+  // Child-order verdicts against the tracker's own view
+  // --------------------------------------------------------------------------
+  logic co_opened;
+  logic co_same_chunk;
+
+  assign co_opened = stage_touch && (kind == OK_HDR) && (drop == DROP_NONE) && stage_a2t.alloc_new;
+  assign co_same_chunk = stage_touch && (kind == OK_HDR) && !stage_a2t.alloc_new && gen_match &&
+      seq_match && !hdr.result;
+
+  a_co_open_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_opened |-> (verdict inside {CV_NONE, CV_FOLD, CV_OPEN_PARK}) &&
+      ((verdict != CV_NONE) == stage_ordered));
+
+  a_co_open_child :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_opened && (verdict != CV_NONE) |-> ((verdict == CV_FOLD) == stage_onehot[0]));
+
+  a_co_fold_park_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_same_chunk && (drop == DROP_NONE) && (verdict inside {CV_FOLD, CV_PARK}) |->
+      (entry.state == SS_RELEASING) ||
+      ((entry.state == SS_ACCUM) && entry.ordered && !bit_set && !mismatch));
+
+  a_co_duplicate_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_same_chunk && (verdict == CV_DROP) && (drop == DROP_DUPLICATE) &&
+      (entry.state == SS_ACCUM) |-> bit_set && entry.ordered);
+
+  a_co_mismatch_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_same_chunk && (verdict == CV_DROP) && (drop == DROP_MISMATCH) &&
+      (entry.state == SS_ACCUM) |-> mismatch && entry.ordered);
+
+  a_co_ordered_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_same_chunk && (drop == DROP_NONE) && (entry.state == SS_ACCUM) && entry.ordered |->
+      (verdict inside {CV_FOLD, CV_PARK}));
+
+  a_co_normal_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) co_same_chunk && is_owned(
+      entry.state
+  ) && !entry.ordered |-> (verdict == CV_NONE));
+
+  a_co_after_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_same_chunk && entry.ordered && (entry.state inside {SS_COMPLETING, SS_WAIT_PARENT, SS_HOLD})
+      |-> (verdict == CV_NONE));
+
+  a_co_result_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (kind == OK_HDR) && hdr.result |-> (verdict == CV_NONE));
+
+  a_co_verdict_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && !((kind == OK_HDR) || (kind == OK_REPLAY)) |-> (verdict == CV_NONE));
+
+  a_co_fold_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (kind == OK_HDR) && (verdict == CV_FOLD) |->
+      (stage_a2t.co_overwrite == stage_onehot[0]));
+
+  a_co_flags_with_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_a2t.co_complete || stage_a2t.co_replay_next) |->
+      (verdict inside {CV_FOLD, CV_REPLAY}));
+
+  // An ordered chunk completes when its last child is folded, never before
+  a_co_complete_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_touch && complete && next_entry.ordered && !hdr.result |->
+      (next_entry.bitmap == stage_mask) && !stage_a2t.co_replay_next);
+
+  a_co_park_not_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && park |-> accept && !complete);
+
+  // Replays
+  a_co_replay_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (kind == OK_REPLAY) |-> (verdict inside {CV_REPLAY, CV_DROP}) &&
+      (stage_a2t.park_valid == (verdict == CV_REPLAY)) && !stage_a2t.co_overwrite);
+
+  a_co_replay_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_touch && (kind == OK_REPLAY) && (verdict == CV_REPLAY) && gen_match |->
+      entry.ordered && (entry.state inside {SS_ACCUM, SS_RELEASING}));
+
+  a_co_replay_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (kind == OK_REPLAY) |-> !next_spawn_valid && !next_copy_valid &&
+      !next_notify_valid && !next_evt_valid && !release_now);
+
+  a_co_prel_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (kind == OK_PREL) |-> !stage_touch && !next_dec_valid && !next_spawn_valid &&
+      !next_dl_valid && !next_copy_valid && !next_notify_valid && !next_evt_valid);
+
+  // One replay of a chunk at a time, from its hand-off to op issue until
+  // the replay op reaches the tracker
+  logic [CFG.SLOTS-1:0] replay_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_outstanding <= '0;
+    end else begin
+      if (a2t_valid && (a2t.op.kind == OK_REPLAY)) begin
+        replay_outstanding[SlotW'(a2t.op.target.slot)] <= 1'b0;
+      end
+      if (replay_valid && replay_ready) begin
+        replay_outstanding[SlotW'(replay_req.slot)] <= 1'b1;
+      end
+    end
+  end
+
+  a_one_replay_per_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && replay_ready |-> !replay_outstanding[SlotW'(replay_req.slot)]);
+
+  a_no_pending_while_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_set |-> !replay_outstanding[SlotW'(replay_set_req.slot)]);
+
+  a_pending_cleared_on_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_touch && (kind == OK_RELEASE) && (next_entry.state == SS_FREE) |->
+      !u_replay_pick.pending[stage_addr]);
+
+  a_replay_gen_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_set |-> !replay_clear || (replay_clear_slot != replay_set_req.slot));
 
 `endif
 
