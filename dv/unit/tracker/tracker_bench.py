@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 import pkg_layout
-from tracker_model import C, TrackerModel
+from tracker_model import C, TrackerModel, is_ordered_sum
 
 PARAMS, STRUCTS = pkg_layout.load()
 SLOTS = int(os.environ.get("SBR_SLOTS", "1024"))
@@ -28,6 +28,9 @@ PORTS = (
     ("evt", "evt_valid", "cnt_evt_t"),
 )
 
+# Counter pulses, checked for presence only
+PULSES = ("park_event", "replay_event")
+
 # Drops taken before the window map; they prove no receipt
 GROUP_LEVEL = ("DROP_GROUP_FREE", "DROP_GROUP_ABORTING", "DROP_STALE_EPOCH", "DROP_BAD_CHILD",
                "DROP_RESULT_AT_ROOT")
@@ -35,7 +38,8 @@ GROUP_LEVEL = ("DROP_GROUP_FREE", "DROP_GROUP_ABORTING", "DROP_STALE_EPOCH", "DR
 
 def group_cfg(**fields):
     cfg = dict(epoch=7, children=4, window_log2=2, is_root=1, parent_port=9, up_child=3,
-               mcast_group=0x1234, acc_timeout=20, wait_timeout=30, resend_interval=4)
+               mcast_group=0x1234, acc_timeout=20, wait_timeout=30, resend_interval=4,
+               child_order=0)
     cfg.update(fields)
     return cfg
 
@@ -57,8 +61,20 @@ def junk(rng, struct_name):
 # Stage A stand-in
 # ----------------------------------------------------------------------------
 
+class Row:
+    """Directory row of an ordered chunk: cursor and parked children."""
+
+    def __init__(self, hdr, children):
+        self.seq = hdr["seq"]
+        self.shape = (hdr["opcode"], hdr["dtype"], hdr["length"])
+        self.children = children
+        self.cursor = 0
+        self.parked = {}
+
+
 class StageA:
-    """Chunk-to-slot ownership as stage A reports it; laps are not modelled."""
+    """Chunk-to-slot ownership and child-order verdicts as stage A reports them; laps
+    and quotas are not modelled, and a group's parks can be refused by park_room."""
 
     def __init__(self, slots, rng):
         self.rng = rng
@@ -68,13 +84,62 @@ class StageA:
         self.chunk_of = {}
         self.marks = {}
         self.cfgs = {}
+        self.rows = {}
+        self.park_room = {}
+        self.replay_owned = {}
+
+    def _park_free(self, group, needed):
+        room = self.park_room.get(group)
+        return len(self.free) >= needed and (room is None or room >= 1)
+
+    def _take_park(self, group):
+        if not self._park_free(group, 1):
+            return None
+        if group in self.park_room:
+            self.park_room[group] -= 1
+        slot = self.free.popleft()
+        self.gen[slot] = (self.gen[slot] + 1) & GEN_MASK
+        return slot
+
+    def _free_park(self, slot):
+        self.gen[slot] = (self.gen[slot] + 1) & GEN_MASK
+        self.free.append(slot)
+
+    def _fold(self, a2t, row):
+        """Move the cursor past a fold or replay."""
+        row.cursor += 1
+        a2t["co_complete"] = int(row.cursor == row.children)
+        a2t["co_replay_next"] = int(row.cursor in row.parked)
+
+    def _ordered(self, a2t, hdr, slot):
+        row = self.rows.get(slot)
+        if row is None or row.seq != hdr["seq"] or row.cursor >= row.children:
+            return
+        child = hdr["child"]
+        if (hdr["opcode"], hdr["dtype"], hdr["length"]) != row.shape:
+            a2t.update(co_verdict=C["CV_DROP"], drop=C["DROP_MISMATCH"])
+        elif child < row.cursor or child in row.parked:
+            a2t.update(co_verdict=C["CV_DROP"], drop=C["DROP_DUPLICATE"])
+        elif child == row.cursor:
+            a2t.update(co_verdict=C["CV_FOLD"], co_overwrite=int(child == 0))
+            self._fold(a2t, row)
+        else:
+            park = self._take_park(a2t["op"]["group"])
+            if park is None:
+                a2t.update(co_verdict=C["CV_DROP"], drop=C["DROP_NO_SLOT"])
+            else:
+                row.parked[child] = park
+                a2t.update(co_verdict=C["CV_PARK"], park_valid=1, park_slot=park,
+                           park_gen=self.gen[park])
 
     def _a2t(self, op, cfg=None):
         a2t = dict(op=op, cfg=cfg if cfg is not None else junk(self.rng, "group_cfg_t"),
                    drop=C["DROP_NONE"], slot_valid=0, alloc_new=0,
                    slot=self.rng.randrange(SLOTS), gen=self.rng.getrandbits(8), ack_valid=0,
                    ack_slot=self.rng.randrange(SLOTS), ack_gen=self.rng.getrandbits(8),
-                   late_mark=C["MARK_NONE"])
+                   late_mark=C["MARK_NONE"], co_verdict=C["CV_NONE"], co_overwrite=0,
+                   co_complete=0, co_replay_next=0, park_valid=0,
+                   park_slot=self.rng.randrange(SLOTS), park_gen=self.rng.getrandbits(8))
         return a2t
 
     def _op(self, kind, group=0, hdr=None, target=None, cmd=None):
@@ -100,17 +165,34 @@ class StageA:
         elif key in self.owner:
             slot = self.owner[key]
             a2t.update(slot_valid=1, slot=slot, gen=self.gen[slot])
+            self._ordered(a2t, hdr, slot)
         elif key in self.marks:
             a2t["drop"] = C["DROP_STALE_CHUNK"]
             a2t["late_mark"] = self.marks[key]
-        elif self.free:
-            slot = self.free.popleft()
-            self.gen[slot] = (self.gen[slot] + 1) & GEN_MASK
-            self.owner[key] = slot
-            self.chunk_of[slot] = key
-            a2t.update(slot_valid=1, alloc_new=1, slot=slot, gen=self.gen[slot])
         else:
-            a2t["drop"] = C["DROP_NO_SLOT"]
+            ordered = cfg.get("child_order") and is_ordered_sum(hdr["opcode"], hdr["dtype"])
+            opens_park = ordered and hdr["child"] != 0
+            if opens_park and not self._park_free(group, 2):
+                a2t.update(co_verdict=C["CV_DROP"], drop=C["DROP_NO_SLOT"])
+            elif not self.free:
+                a2t["drop"] = C["DROP_NO_SLOT"]
+            else:
+                slot = self.free.popleft()
+                self.gen[slot] = (self.gen[slot] + 1) & GEN_MASK
+                self.owner[key] = slot
+                self.chunk_of[slot] = key
+                a2t.update(slot_valid=1, alloc_new=1, slot=slot, gen=self.gen[slot])
+                if ordered:
+                    row = Row(hdr, cfg["children"])
+                    self.rows[slot] = row
+                    if not opens_park:
+                        a2t.update(co_verdict=C["CV_FOLD"], co_overwrite=1)
+                        self._fold(a2t, row)
+                    else:
+                        park = self._take_park(group)
+                        row.parked[hdr["child"]] = park
+                        a2t.update(co_verdict=C["CV_OPEN_PARK"], park_valid=1,
+                                   park_slot=park, park_gen=self.gen[park])
 
         window = 1 << cfg["window_log2"]
         previous = (group, (hdr["seq"] - window) & SEQ_MASK)
@@ -136,7 +218,37 @@ class StageA:
             self.marks[key] = target["mark"]
             self.gen[slot] = (self.gen[slot] + 1) & GEN_MASK
             self.free.append(slot)
+            # the drainer releases every entry still parked
+            row = self.rows.pop(slot, None)
+            if row is not None:
+                for park in row.parked.values():
+                    self._free_park(park)
             a2t["slot_valid"] = 1
+        return a2t
+
+    def replay(self, request):
+        """Stage A's answer to a replay op of the chunk in request."""
+        target = dict(junk(self.rng, "slot_ref_t"), slot=request["slot"], gen=request["gen"])
+        group = request["group"]
+        a2t = self._a2t(self._op("OK_REPLAY", group, target=target), cfg=self.cfgs.get(group))
+        a2t.update(co_verdict=C["CV_DROP"], slot_valid=0, park_valid=0)
+        slot = request["slot"]
+        row = self.rows.get(slot)
+        if self.gen[slot] == request["gen"] and row is not None and row.cursor in row.parked:
+            park = row.parked.pop(row.cursor)
+            self.replay_owned[park] = self.gen[park]
+            a2t.update(co_verdict=C["CV_REPLAY"], slot_valid=1, slot=slot, gen=request["gen"],
+                       park_valid=1, park_slot=park, park_gen=self.gen[park])
+            self._fold(a2t, row)
+        return a2t
+
+    def prel(self, slot, gen):
+        """The parking release that the accumulator posts at the end of a replay."""
+        target = dict(junk(self.rng, "slot_ref_t"), slot=slot, gen=gen)
+        a2t = self._a2t(self._op("OK_PREL", self.rng.randrange(16), target=target))
+        if self.replay_owned.get(slot) == gen:
+            del self.replay_owned[slot]
+            self._free_park(slot)
         return a2t
 
     def ref(self, kind, slot, gen=None, reason=0):
@@ -182,6 +294,11 @@ class Bench:
         self.spacing = 2
         self.checked = 0
         self.tally = Counter()
+        # Op issue's side of the replay handshake
+        self.take_replays = True
+        self.take_chance = 1.0
+        self.taken = deque()
+        self.offer_wait = 0
 
     async def start(self):
         dut = self.dut
@@ -190,6 +307,7 @@ class Bench:
         dut.a2t_valid.value = 0
         dut.a2t.value = 0
         dut.now_tick.value = 0
+        dut.replay_ready.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -232,6 +350,29 @@ class Bench:
             return await self.op(self.stage_a.spawned(expect.spawn))
         return None
 
+    async def take_replay(self, cycles=40):
+        """The next replay that op issue takes."""
+        self.take_replays = True
+        for _ in range(cycles):
+            if self.taken:
+                return self.taken.popleft()
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"no replay offered in {cycles} cycles, model has "
+                             f"{self.model.pending}")
+
+    async def replay(self, request=None):
+        """Take a replay and send it through stage A to the tracker."""
+        if request is None:
+            request = await self.take_replay()
+        return await self.op(self.stage_a.replay(request))
+
+    async def prel(self, expect):
+        """The parking release that ends a replay decision that owned its parking slot."""
+        dec = expect.dec
+        if not dec["park_valid"]:
+            return None
+        return await self.op(self.stage_a.prel(dec["park_slot"], dec["park_gen"]))
+
     async def settle(self, cycles=4):
         while self.queue:
             await RisingEdge(self.dut.clk)
@@ -249,10 +390,13 @@ class Bench:
             await FallingEdge(dut.clk)
             dut.a2t_valid.value = 0
             dut.now_tick.value = self.now
+            dut.replay_ready.value = int(self.take_replays and
+                                         self.rng.random() < self.take_chance)
             if self.queue and self.edge + 1 - self.last_issue >= self.spacing:
                 issued = self.queue.popleft()
                 sample = self.edge + 1
                 self.last_issue = sample
+                self.model.edge = sample
                 issued.expect = self.model.op(issued.a2t, self.now)
                 self._expect(sample, issued.expect)
                 self._count(issued.expect)
@@ -263,6 +407,7 @@ class Bench:
             self.edge += 1
             await ReadOnly()
             self._check(self.edge)
+            self._check_replay(self.edge)
 
     def _expect(self, sample, expect):
         due = self.expected[sample + 1]
@@ -272,9 +417,20 @@ class Bench:
                 due[port] = value
         for offset, event in enumerate(expect.events):
             self.expected[sample + 1 + offset]["evt"] = event
+        for pulse in PULSES:
+            if getattr(expect, pulse):
+                due[pulse] = True
 
     def _count(self, expect):
-        if expect.dec is not None:
+        if expect.park_event:
+            self.tally["park"] += 1
+        if expect.dec is not None and expect.dec["replay"]:
+            self.tally["replay accepted" if expect.dec["accept"] else "replay rejected"] += 1
+            if expect.dec["park_valid"] and not expect.dec["accept"]:
+                self.tally["replay rejected owning its parking slot"] += 1
+            if expect.dec["complete"]:
+                self.tally["completed by a replay"] += 1
+        elif expect.dec is not None:
             if expect.dec["accept"]:
                 self.tally["accept"] += 1
             else:
@@ -290,6 +446,26 @@ class Bench:
                 self.tally["STALE notification"] += 1
         if expect.spawn is not None and expect.spawn["kind"] == C["OK_RELEASE"]:
             self.tally[self._name("MARK_", expect.spawn["target"]["mark"])] += 1
+
+    def _check_replay(self, edge):
+        """Every offer names a pending replay, and a pending replay is offered soon."""
+        dut = self.dut
+        offered = int(dut.replay_valid.value)
+        if offered:
+            request = STRUCTS["replay_req_t"].unpack(dut.replay_req.value.to_unsigned())
+            if int(dut.replay_ready.value):
+                if self.model.take_replay(request, edge):
+                    self.taken.append(request)
+                    self.tally["replay taken"] += 1
+                else:
+                    self.errors.append(f"edge {edge}: replay {request} taken but not pending, "
+                                       f"model has {self.model.pending}")
+            elif not self.model.offered(request, edge):
+                self.errors.append(f"edge {edge}: replay {request} offered but not pending")
+        # The picker needs a few cycles per pick; twelve without an offer is a lost bit
+        self.offer_wait = self.offer_wait + 1 if self.model.pending and not offered else 0
+        if self.offer_wait == 12:
+            self.errors.append(f"edge {edge}: replays {self.model.pending} never offered")
 
     @staticmethod
     def _name(prefix, value):
@@ -311,6 +487,11 @@ class Bench:
                 if diff:
                     self.errors.append(f"edge {edge}: {port} differs: {diff}")
                 self.checked += 1
+        for pulse in PULSES:
+            shown = int(getattr(self.dut, pulse).value)
+            if shown != int(due.get(pulse, False)):
+                self.errors.append(f"edge {edge}: {pulse} is {shown}")
+            self.checked += shown
 
 
 def compare(want, seen, path=""):

@@ -9,6 +9,17 @@ from pkg_layout import enum_codes, load
 C = enum_codes()
 TICKS = 1 << load()[0]["TICK_W"]
 SEQ_MOD = 1 << load()[0]["SEQ_W"]
+FP8 = (C["DT_FP8_E4M3"], C["DT_FP8_E5M2"])
+
+
+def is_ordered_sum(opcode, dtype):
+    return opcode == C["RED_SUM"] and dtype != C["DT_INT32"]
+
+
+def last_row(dtype, length, stream_bits):
+    """Rows of a packet less one: ceil(length / bytes per row) - 1."""
+    per_row = stream_bits // 16 if dtype in FP8 else stream_bits // 8
+    return (max(length, 1) + per_row - 1) // per_row - 1
 
 
 def tick_reached(now, deadline):
@@ -31,6 +42,8 @@ class Expect:
     copy: dict = None
     notify: dict = None
     events: list = field(default_factory=list)
+    park_event: bool = False
+    replay_event: bool = False
 
 
 # ----------------------------------------------------------------------------
@@ -53,6 +66,7 @@ class Chunk:
     has_parent_result: bool = False
     deadline: int = None
     resend_at: int = 0
+    ordered: bool = False
 
     @property
     def children(self):
@@ -70,8 +84,14 @@ CAN_EXPIRE = ("ACCUM", "WAIT_PARENT", "HOLD")
 class TrackerModel:
     """Stage T as the specification states it, one op at a time."""
 
-    def __init__(self, slots):
+    def __init__(self, slots, stream_bits=1024):
         self.slots = [None] * slots
+        self.stream_bits = stream_bits
+        # Replays waiting for op issue: chunk slot to (group, generation)
+        self.pending = {}
+        # Pending replays withdrawn by a release: slot to the edge that sampled the release
+        self.withdrawn = {}
+        self.edge = 0
 
     # ------------------------------------------------------------- helpers
 
@@ -90,6 +110,8 @@ class TrackerModel:
         return entry
 
     def _release(self, out, slot, chunk, mark):
+        if slot in self.pending:
+            self.withdrawn[slot] = (self.pending.pop(slot), self.edge)
         chunk.state = "RELEASING"
         chunk.deadline = None
         out.spawn = dict(kind=C["OK_RELEASE"], group=chunk.group,
@@ -123,6 +145,25 @@ class TrackerModel:
 
     # ------------------------------------------------------------------ ops
 
+    def offered(self, request, edge, grace=1):
+        """Whether the tracker may offer request in the cycle after edge. A request
+        withdrawn by a release stays offered until the release has passed the tracker,
+        up to the cycle after the edge behind the one that sampled the release."""
+        slot = request["slot"]
+        want = (request["group"], request["gen"])
+        if self.pending.get(slot) == want:
+            return True
+        held, at = self.withdrawn.get(slot, (None, None))
+        return held == want and edge - at <= grace
+
+    def take_replay(self, request, edge):
+        """Op issue takes an offered replay."""
+        if not self.offered(request, edge):
+            return False
+        self.pending.pop(request["slot"], None)
+        self.withdrawn.pop(request["slot"], None)
+        return True
+
     def op(self, a2t, now):
         kind = a2t["op"]["kind"]
         out = Expect()
@@ -134,6 +175,7 @@ class TrackerModel:
             C["OK_EXPIRE"]: self._expire,
             C["OK_WALK"]: self._walk,
             C["OK_RELEASE"]: self._released,
+            C["OK_REPLAY"]: self._replay,
         }.get(kind)
         if handler is not None:
             handler(a2t, now, out)
@@ -150,7 +192,8 @@ class TrackerModel:
         cfg = a2t["cfg"]
         child = h["child"]
         reason = a2t["drop"]
-        accepted = overwrite = complete = False
+        accepted = overwrite = complete = parked = False
+        verdict = a2t["co_verdict"]
         stale = False
         chunk = None
         slot = a2t["slot"]
@@ -161,11 +204,14 @@ class TrackerModel:
                           seq=h["seq"], opcode=h["opcode"], dtype=h["dtype"],
                           length=h["length"], cfg=dict(cfg))
             self.slots[slot] = chunk
+            chunk.ordered = bool(cfg.get("child_order")) and is_ordered_sum(h["opcode"], h["dtype"])
             chunk.seen = {child}
             self._arm(chunk, now, cfg["acc_timeout"])
             accepted = overwrite = True
             out.dl = self._shadow(slot, chunk)
-            if chunk.seen == chunk.children:
+            if verdict == C["CV_OPEN_PARK"]:
+                parked = True
+            elif chunk.seen == chunk.children:
                 complete = True
                 self._complete(out, slot, chunk)
         elif reason == C["DROP_NONE"]:
@@ -189,6 +235,25 @@ class TrackerModel:
                     self._complete(out, slot, chunk)
                 else:
                     reason = C["DROP_RESULT_UNEXPECTED"]
+            elif chunk.state == "ACCUM" and chunk.ordered:
+                # stage A decides every contribution to an ordered chunk in ACCUM
+                if verdict == C["CV_FOLD"]:
+                    assert child not in chunk.seen, "stage A folded a child seen before"
+                    accepted = True
+                    overwrite = bool(a2t["co_overwrite"])
+                    chunk.seen.add(child)
+                    if a2t["co_complete"]:
+                        assert chunk.seen == chunk.children
+                        complete = True
+                        self._complete(out, slot, chunk)
+                    elif a2t["co_replay_next"]:
+                        self.pending[slot] = (chunk.group, chunk.gen)
+                elif verdict == C["CV_PARK"]:
+                    assert child not in chunk.seen, "stage A parked a child seen before"
+                    accepted = overwrite = parked = True
+                    chunk.seen.add(child)
+                else:
+                    raise AssertionError("ordered chunk in ACCUM without a fold or park verdict")
             elif chunk.state == "ACCUM":
                 if child in chunk.seen:
                     reason = C["DROP_DUPLICATE"]
@@ -220,8 +285,12 @@ class TrackerModel:
                                               status=0))
 
         dec = dict(accept=int(accepted), overwrite=int(overwrite), complete=int(complete),
-                   opcode=h["opcode"], dtype=h["dtype"], last_row=h["last_row"])
-        if accepted:
+                   opcode=h["opcode"], dtype=h["dtype"], last_row=h["last_row"], replay=0,
+                   park_valid=0)
+        if parked:
+            dec.update(slot=a2t["park_slot"], gen=a2t["park_gen"])
+            out.park_event = True
+        elif accepted:
             dec.update(slot=slot, gen=a2t["gen"])
         if complete:
             dec["meta"] = self._result_meta(chunk)
@@ -244,6 +313,29 @@ class TrackerModel:
         out.events.append(first)
         if h["retransmit"] and reason != C["DROP_RETRANSMIT"]:
             out.events.append(dict(first, kind=C["CE_RETRANSMIT"]))
+
+    def _replay(self, a2t, now, out):
+        target = a2t["op"]["target"]
+        slot = target["slot"]
+        chunk = self._owned_chunk(slot, target["gen"])
+        taken = a2t["co_verdict"] == C["CV_REPLAY"]
+        accepted = (taken and chunk is not None and chunk.ordered and chunk.state == "ACCUM")
+        complete = accepted and bool(a2t["co_complete"])
+        dec = dict(accept=int(accepted), overwrite=0, complete=int(complete), slot=slot,
+                   gen=target["gen"], opcode=C["RED_SUM"], replay=1,
+                   park_valid=a2t["park_valid"])
+        if a2t["park_valid"]:
+            dec.update(park_slot=a2t["park_slot"], park_gen=a2t["park_gen"])
+        if chunk is not None:
+            dec.update(dtype=chunk.dtype,
+                       last_row=last_row(chunk.dtype, chunk.length, self.stream_bits))
+        if complete:
+            self._complete(out, slot, chunk)
+            dec["meta"] = self._result_meta(chunk)
+        elif accepted and a2t["co_replay_next"]:
+            self.pending[slot] = (chunk.group, chunk.gen)
+        out.dec = dec
+        out.replay_event = taken
 
     def _ack(self, a2t, now, out):
         target = a2t["op"]["target"]
