@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tracker_bench import SEQ_MASK, SLOTS, Bench
 from tracker_model import TICKS, C
@@ -620,3 +621,225 @@ async def random_traffic(dut):
     missing = [name for name in wanted if bench.tally[name] == 0]
     dut._log.info("random traffic: %d outputs checked, %s", bench.checked, dict(bench.tally))
     assert not missing, f"random traffic never reached {missing}"
+
+
+# ============================================================================
+# Child order
+# ============================================================================
+
+def ordered(bench, group, **fields):
+    return bench.configure(group, child_order=1, **fields)
+
+
+@cocotb.test()
+async def ordered_folds_in_child_order(dut):
+    """Folds in child order, duplicates and mismatches from stage A, normal chunks of the group."""
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    ordered(bench, 30, children=3, window_log2=2)
+
+    first = await bench.hdr(30, 0, 0)
+    assert first.dec["accept"] and first.dec["overwrite"] and not first.dec["complete"]
+    assert first.dec["slot"] == slot_of(bench, 30, 0) and not first.park_event
+    assert reason(await bench.hdr(30, 0, 0, retransmit=1)) == C["DROP_DUPLICATE"]
+    assert reason(await bench.hdr(30, 0, 1, length=512)) == C["DROP_MISMATCH"]
+    second = await bench.hdr(30, 0, 1)
+    assert second.dec["accept"] and not second.dec["overwrite"]
+    last = await bench.hdr(30, 0, 2)
+    assert last.dec["complete"] and last.dec["meta"]["kind"] == C["PK_DOWN_RESULT"]
+    assert state(bench, 30, 0) == "COMPLETING"
+    assert reason(await bench.hdr(30, 0, 1, retransmit=1)) == C["DROP_DUPLICATE"]
+    await send(bench, 30, 0)
+    copy = await bench.hdr(30, 0, 2, retransmit=1)
+    assert reason(copy) == C["DROP_RETRANSMIT"] and copy.copy is not None
+
+    # INT32 sums and max chunks of the group complete on their last arrival
+    for seq, fields in ((1, dict(dtype=C["DT_INT32"])), (2, dict(opcode=C["RED_MAX"]))):
+        for child in (2, 0):
+            assert (await bench.hdr(30, seq, child, **fields)).dec["accept"]
+        done = await bench.hdr(30, seq, 1, **fields)
+        assert done.dec["complete"] and not bench.model.pending
+    await bench.settle()
+
+
+@cocotb.test()
+async def reverse_order_parks_and_replays(dut):
+    """Children 3, 2 and 1 park, child 0 folds, and three replays complete the chunk."""
+    bench = Bench(dut, seed=32)
+    await bench.start()
+    ordered(bench, 31, children=4, window_log2=2)
+
+    opened = await bench.hdr(31, 8, 3)
+    chunk = slot_of(bench, 31, 8)
+    assert opened.park_event and opened.dec["accept"] and opened.dec["overwrite"]
+    assert opened.dec["slot"] != chunk and not opened.dec["complete"]
+    assert state(bench, 31, 8) == "ACCUM"
+    parks = [opened.dec["slot"]]
+    for child in (1, 2):
+        parked = await bench.hdr(31, 8, child)
+        assert parked.park_event and parked.dec["slot"] not in parks + [chunk]
+        parks.append(parked.dec["slot"])
+    assert reason(await bench.hdr(31, 8, 2, retransmit=1)) == C["DROP_DUPLICATE"]
+    assert reason(await bench.hdr(31, 8, 3, dtype=C["DT_FP16"])) == C["DROP_MISMATCH"]
+
+    fold = await bench.hdr(31, 8, 0)
+    assert fold.dec["accept"] and fold.dec["overwrite"] and not fold.dec["complete"]
+    assert bench.model.pending == {chunk: (31, bench.stage_a.gen[chunk])}
+
+    # each replay folds the next parked child and sets the bit again
+    for child in (1, 2, 3):
+        replayed = await bench.replay()
+        dec = replayed.dec
+        assert dec["replay"] and dec["accept"] and dec["slot"] == chunk and replayed.replay_event
+        assert dec["park_valid"] and dec["last_row"] == 7 and dec["dtype"] == C["DT_BF16"]
+        assert dec["complete"] == (child == 3)
+        assert (await bench.prel(replayed)).dec is None
+    assert dec["meta"]["kind"] == C["PK_DOWN_RESULT"] and not bench.model.pending
+    assert state(bench, 31, 8) == "COMPLETING"
+    assert not bench.taken
+    assert reason(await bench.hdr(31, 8, 2, retransmit=1)) == C["DROP_DUPLICATE"]
+    await bench.settle()
+
+
+@cocotb.test()
+async def replay_rejected_and_withdrawn(dut):
+    """Stale replays, a replay whose chunk is released on its way, and the pending bit cleared
+    by the release."""
+    bench = Bench(dut, seed=33)
+    await bench.start()
+    ordered(bench, 32, children=3, window_log2=2, is_root=0)
+    stage_a = bench.stage_a
+
+    await bench.hdr(32, 0, 1)
+    await bench.hdr(32, 0, 0)
+    chunk = slot_of(bench, 32, 0)
+    request = await bench.take_replay()
+    assert request == dict(group=32, slot=chunk, gen=stage_a.gen[chunk])
+
+    # a copy of the request under an older generation, and one with no child parked
+    stale = await bench.op(stage_a.replay(dict(request, gen=(request["gen"] - 1) & 0xFF)))
+    assert stale.dec["replay"] and not stale.dec["accept"] and not stale.dec["park_valid"]
+    assert not stale.replay_event and stale.spawn is None and not stale.events
+    taken = await bench.replay(request)
+    assert taken.dec["accept"] and taken.dec["park_valid"] and not taken.dec["complete"]
+    await bench.prel(taken)
+    again = await bench.op(stage_a.replay(request))
+    assert not again.dec["accept"] and not again.dec["park_valid"]
+    last = await bench.hdr(32, 0, 2)
+    assert last.dec["complete"] and last.dec["meta"]["kind"] == C["PK_UP_PARTIAL"]
+    await bench.settle()
+
+    # the release of a chunk withdraws its waiting replay
+    bench.take_replays = False
+    await bench.hdr(32, 1, 1)
+    await bench.hdr(32, 1, 2)
+    await bench.hdr(32, 1, 0)
+    chunk = slot_of(bench, 32, 1)
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    assert int(dut.replay_valid.value) == 1
+    poison = await bench.op(stage_a.ref("OK_POISON", chunk, reason=C["NT_POISON"]))
+    assert poison.spawn["kind"] == C["OK_RELEASE"] and not bench.model.pending
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    assert int(dut.replay_valid.value) == 0, "replay still offered after its chunk's release"
+
+    # a replay taken just before the release: stage A takes it, the tracker does not
+    late = await bench.op(stage_a.replay(dict(group=32, slot=chunk, gen=stage_a.gen[chunk])))
+    assert late.replay_event and late.dec["park_valid"] and not late.dec["accept"]
+    assert not late.dec["complete"]
+    await bench.prel(late)
+    await bench.feed(poison)
+    bench.take_replays = True
+    await bench.settle(cycles=16)
+    assert not bench.taken
+
+
+@cocotb.test()
+async def fold_proves_receipt_and_replays(dut):
+    """A fold that proves receipt of chunk S spawns the ack and keeps the replay."""
+    bench = Bench(dut, seed=34)
+    await bench.start()
+    ordered(bench, 33, children=2, window_log2=1)
+
+    await complete_chunk(bench, 33, 4, 2)
+    await send(bench, 33, 4)
+    assert state(bench, 33, 4) == "HOLD"
+
+    opened = await bench.hdr(33, 6, 1)
+    assert opened.park_event and opened.spawn["kind"] == C["OK_ACK"]
+    fold = await bench.hdr(33, 6, 0)
+    assert fold.spawn["kind"] == C["OK_ACK"] and fold.spawn["hdr"]["seq"] == 4
+    assert fold.dec["accept"] and bench.model.pending
+
+    # acks of S are queued behind the replay; S is released once both arrive
+    request = await bench.take_replay()
+    assert request["slot"] == slot_of(bench, 33, 6)
+    assert (await bench.feed(opened)).spawn is None
+    release = await bench.feed(fold)
+    assert release.spawn["kind"] == C["OK_RELEASE"]
+    replayed = await bench.replay(request)
+    assert replayed.dec["accept"] and replayed.dec["complete"]
+    await bench.prel(replayed)
+    await bench.feed(release)
+    await bench.settle()
+
+
+@cocotb.test()
+async def parks_without_room(dut):
+    """A park or an opening park without room is a NO_SLOT drop with no park."""
+    bench = Bench(dut, seed=35)
+    await bench.start()
+    ordered(bench, 34, children=3, window_log2=2)
+    bench.stage_a.park_room[34] = 0
+
+    opened = await bench.hdr(34, 0, 2)
+    assert reason(opened) == C["DROP_NO_SLOT"] and not opened.park_event
+    await bench.hdr(34, 0, 0)
+    refused = await bench.hdr(34, 0, 2)
+    assert reason(refused) == C["DROP_NO_SLOT"] and not refused.park_event
+    bench.stage_a.park_room[34] = 1
+    parked = await bench.hdr(34, 0, 2)
+    assert parked.park_event
+    fold = await bench.hdr(34, 0, 1)
+    assert fold.dec["accept"] and not fold.dec["complete"]
+    replayed = await bench.replay()
+    assert replayed.dec["complete"]
+    await bench.prel(replayed)
+    await bench.settle()
+
+
+@cocotb.test()
+async def replays_picked_in_rotation(dut):
+    """Many chunks with a waiting replay are each offered once, whatever their slots."""
+    bench = Bench(dut, seed=36)
+    await bench.start()
+    bench.take_replays = False
+    groups = range(40, 48)
+    for group in groups:
+        ordered(bench, group, children=3, window_log2=3)
+    for group in groups:
+        for seq in range(2):
+            await bench.hdr(group, seq, 2)
+            await bench.hdr(group, seq, 1)
+            await bench.hdr(group, seq, 0)
+    waiting = dict(bench.model.pending)
+    assert len(waiting) == 16
+
+    bench.take_replays = True
+    bench.take_chance = 0.5
+    seen = []
+    for _ in waiting:
+        request = await bench.take_replay(cycles=100)
+        seen.append(request["slot"])
+        replayed = await bench.replay(request)
+        assert replayed.dec["accept"] and not replayed.dec["complete"]
+        await bench.prel(replayed)
+    assert sorted(seen) == sorted(waiting)
+
+    # the second replays complete every chunk
+    for _ in waiting:
+        replayed = await bench.replay(await bench.take_replay(cycles=100))
+        assert replayed.dec["complete"]
+        await bench.prel(replayed)
+    await bench.settle()

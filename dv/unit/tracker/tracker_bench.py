@@ -390,8 +390,7 @@ class Bench:
             await FallingEdge(dut.clk)
             dut.a2t_valid.value = 0
             dut.now_tick.value = self.now
-            dut.replay_ready.value = int(self.take_replays and
-                                         self.rng.random() < self.take_chance)
+            self._offer(self.edge)
             if self.queue and self.edge + 1 - self.last_issue >= self.spacing:
                 issued = self.queue.popleft()
                 sample = self.edge + 1
@@ -407,7 +406,6 @@ class Bench:
             self.edge += 1
             await ReadOnly()
             self._check(self.edge)
-            self._check_replay(self.edge)
 
     def _expect(self, sample, expect):
         due = self.expected[sample + 1]
@@ -447,21 +445,22 @@ class Bench:
         if expect.spawn is not None and expect.spawn["kind"] == C["OK_RELEASE"]:
             self.tally[self._name("MARK_", expect.spawn["target"]["mark"])] += 1
 
-    def _check_replay(self, edge):
-        """Every offer names a pending replay, and a pending replay is offered soon."""
+    def _offer(self, edge):
+        """Op issue's answer to the offer made after edge, which transfers at the next edge.
+        Every offer names a pending replay, and a pending replay is offered soon."""
         dut = self.dut
+        ready = int(self.take_replays and self.rng.random() < self.take_chance)
+        dut.replay_ready.value = ready
         offered = int(dut.replay_valid.value)
         if offered:
             request = STRUCTS["replay_req_t"].unpack(dut.replay_req.value.to_unsigned())
-            if int(dut.replay_ready.value):
-                if self.model.take_replay(request, edge):
-                    self.taken.append(request)
-                    self.tally["replay taken"] += 1
-                else:
-                    self.errors.append(f"edge {edge}: replay {request} taken but not pending, "
-                                       f"model has {self.model.pending}")
-            elif not self.model.offered(request, edge):
-                self.errors.append(f"edge {edge}: replay {request} offered but not pending")
+            if not self.model.offered(request, edge):
+                self.errors.append(f"edge {edge}: replay {request} offered but not pending, "
+                                   f"model has {self.model.pending}")
+            elif ready:
+                self.model.take_replay(request, edge)
+                self.taken.append(request)
+                self.tally["replay taken"] += 1
         # The picker needs a few cycles per pick; twelve without an offer is a lost bit
         self.offer_wait = self.offer_wait + 1 if self.model.pending and not offered else 0
         if self.offer_wait == 12:
