@@ -843,3 +843,126 @@ async def replays_picked_in_rotation(dut):
         assert replayed.dec["complete"]
         await bench.prel(replayed)
     await bench.settle()
+
+
+@cocotb.test()
+async def random_child_order(dut):
+    """Child-order and normal groups in random arrival order with replays and their
+    parking releases in flight, against the model, fixed seed."""
+    bench = Bench(dut, seed=37)
+    await bench.start()
+    rng = bench.rng
+    stage_a = bench.stage_a
+    groups = {
+        50: dict(children=4, window_log2=1, is_root=1, acc_timeout=0),
+        51: dict(children=3, window_log2=2, is_root=0, wait_timeout=6, resend_interval=1),
+        52: dict(children=1, window_log2=0, is_root=1),
+        53: dict(children=6, window_log2=1, is_root=1, acc_timeout=4),
+        54: dict(children=3, window_log2=1, is_root=1, child_order=0),
+    }
+    for group, fields in groups.items():
+        bench.configure(group, **dict(dict(child_order=1), **fields))
+    base = {group: 0 for group in groups}
+    spawns = []
+    ends = []
+    bench.take_chance = 0.6
+
+    async def issue(a2t):
+        expect = await bench.op(a2t)
+        if expect.spawn is not None:
+            spawns.append(expect.spawn)
+        if expect.dec is not None and expect.dec["replay"] and expect.dec["park_valid"]:
+            ends.append(expect)
+        return expect
+
+    def shape(group, seq):
+        # every chunk has one shape, and one in eight is an INT32 sum or a max
+        pick = (seq * 7 + group) % 8
+        if pick == 3:
+            return dict(dtype=C["DT_INT32"])
+        if pick == 5:
+            return dict(opcode=C["RED_MAX"])
+        if pick == 6:
+            return dict(dtype=C["DT_FP32"], length=200, last_row=1)
+        return {}
+
+    for _ in range(5000):
+        bench.spacing = rng.choice((2, 2, 2, 3, 4))
+        if rng.random() < 0.04:
+            bench.now = (bench.now + 1) & 0xFFFF
+        roll = rng.random()
+        if spawns and roll < 0.3:
+            await issue(stage_a.spawned(spawns.pop(rng.randrange(len(spawns)))))
+            continue
+        # taken replays wait a while, so that releases can overtake them
+        if bench.taken and roll < 0.5 and rng.random() < 0.3:
+            await issue(stage_a.replay(bench.taken.popleft()))
+            continue
+        if ends and roll < 0.6:
+            await bench.prel(ends.pop(rng.randrange(len(ends))))
+            continue
+
+        group = rng.choice(list(groups))
+        cfg = stage_a.cfgs[group]
+        window = 1 << cfg["window_log2"]
+        owned = [(key, slot) for key, slot in stage_a.owner.items() if key[0] == group]
+        pick = rng.random()
+        if pick < 0.65:
+            seq = base[group] + rng.randrange(2 * window)
+            if rng.random() < 0.08:
+                base[group] += window
+            fields = shape(group, seq)
+            if rng.random() < 0.03:
+                fields = dict(fields, length=512, last_row=3)
+            force = "DROP_NO_SLOT" if rng.random() < 0.02 else None
+            hdr = bench_header(bench, group, seq, rng.randrange(cfg["children"]),
+                               retransmit=int(rng.random() < 0.2), **fields)
+            await issue(stage_a.header(group, hdr, force=force))
+        elif pick < 0.72 and not cfg["is_root"] and owned:
+            key, _ = rng.choice(owned)
+            await issue(stage_a.header(group, bench_header(bench, group, key[1], 0, result=1,
+                                                           **shape(group, key[1]))))
+        elif pick < 0.85 and owned:
+            completing = [slot for _, slot in owned if bench.model.state(slot) == "COMPLETING"]
+            if completing:
+                await issue(stage_a.ref("OK_SENT", rng.choice(completing)))
+        elif pick < 0.9 and owned:
+            _, slot = rng.choice(owned)
+            await issue(stage_a.ref("OK_EXPIRE", slot))
+        elif pick < 0.95 and owned:
+            _, slot = rng.choice(owned)
+            await issue(stage_a.ref("OK_POISON", slot, reason=C["NT_POISON"]))
+        elif pick < 0.97 and owned:
+            key, _ = rng.choice(owned)
+            await issue(stage_a.walk(group, key[1]))
+        elif owned:
+            # a replay copy under a random generation
+            _, slot = rng.choice(owned)
+            await issue(stage_a.replay(dict(group=group, slot=slot, gen=rng.getrandbits(8))))
+
+    bench.take_chance = 1.0
+    for _ in range(200):
+        if spawns:
+            await issue(stage_a.spawned(spawns.pop()))
+        elif bench.taken:
+            await issue(stage_a.replay(bench.taken.popleft()))
+        elif ends:
+            await bench.prel(ends.pop())
+        else:
+            await bench.settle(cycles=16)
+            if not (spawns or bench.taken or ends or bench.model.pending):
+                break
+    await bench.settle()
+
+    # A replay that stage A takes and the tracker refuses is reached by
+    # replay_rejected_and_withdrawn; random order makes it too rare to ask for here
+    wanted = ["accept", "complete", "park", "replay accepted", "replay rejected",
+              "completed by a replay",
+              "replay taken", "DROP_DUPLICATE", "DROP_MISMATCH", "DROP_NO_SLOT",
+              "DROP_STALE_CHUNK", "PK_UP_PARTIAL", "PK_DOWN_RESULT", "MARK_POISON",
+              "MARK_TIMEOUT", "MARK_NONE"]
+    missing = [name for name in wanted if bench.tally[name] == 0]
+    dut._log.info("random child order: %d outputs checked, %s", bench.checked,
+                  dict(bench.tally))
+    assert not missing, f"random child order never reached {missing}"
+    assert not bench.model.pending
