@@ -39,6 +39,7 @@ module sbr_tracker_formal
     logic [TICK_W-1:0]   resend_tick;
     logic                deadline_armed;
     logic [TICK_W-1:0]   deadline;
+    logic                ordered;
   } slot_entry_t;
 
   // What stage A and the protocol have done to one slot
@@ -85,7 +86,11 @@ module sbr_tracker_formal
   logic                      evt_valid;
   cnt_evt_t                  evt;
   a2t_t                      output_op;
+  replay_req_t               replay_req;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                      replay_valid;
+  logic                      park_event;
+  logic                      replay_event;
 
   sbr_tracker #(
       .CFG(CFG)
@@ -107,7 +112,12 @@ module sbr_tracker_formal
       .notify_req_valid(notify_req_valid),
       .notify_req      (notify_req),
       .evt_valid       (evt_valid),
-      .evt             (evt)
+      .evt             (evt),
+      .replay_valid    (replay_valid),
+      .replay_ready    (1'b1),
+      .replay_req      (replay_req),
+      .park_event      (park_event),
+      .replay_event    (replay_event)
   );
 
   // Tick counter of the reliability unit, here allowed to step every cycle
@@ -228,6 +238,7 @@ module sbr_tracker_formal
   // chunk's group configuration. A release executes only after the tracker
   // spawned it, and an abort walk names an owned slot under its generation.
   // Acks, "sent" ops, poisons and expiries may name any slot and generation.
+  // Groups are in normal mode, so stage A gives no child-order verdict.
   // An op that breaks these rules becomes an idle cycle.
   a2t_t                       candidate;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,7 +310,10 @@ module sbr_tracker_formal
         candidate_legal = 1'b0;
       end
     endcase
-    candidate_legal = candidate_legal && (32'(candidate.op.target.slot) < CFG.SLOTS);
+    candidate_legal = candidate_legal && (32'(candidate.op.target.slot) < CFG.SLOTS) &&
+        !candidate.cfg.child_order && (candidate.co_verdict == CV_NONE) &&
+        !candidate.co_overwrite && !candidate.co_complete && !candidate.co_replay_next &&
+        !candidate.park_valid;
   end
 
   assign a2t_valid = a2t_request && candidate_legal && !decide_valid && init_done;
@@ -486,6 +500,20 @@ module sbr_tracker_formal
 
   assign entries_match = &entry_ok;
 
+  // Normal mode parks and replays nothing. The replay pick is idle and the op
+  // being decided carries no verdict, which keeps the property inductive.
+  logic no_child_order;
+  logic decide_normal;
+  logic pick_idle;
+
+  assign decide_normal = !decide_valid || ((decide_op.co_verdict == CV_NONE) &&
+      !decide_op.co_replay_next && !decide_op.co_complete && (decide_op.op.kind != OK_REPLAY));
+  assign pick_idle = (u_tracker.u_replay_pick.pending == '0) &&
+      !u_tracker.u_replay_pick.hold_valid && !u_tracker.u_replay_pick.tree_valid &&
+      !u_tracker.u_replay_pick.fetch_valid && !u_tracker.u_replay_pick.loaded_valid;
+  assign no_child_order = !replay_valid && !park_event && !replay_event && pick_idle &&
+      !u_tracker.replay_set && decide_normal;
+
   // Initialization, op spacing and the harness pipeline
   logic pipeline_state;
 
@@ -523,6 +551,7 @@ module sbr_tracker_formal
       p_release_once : assert (release_once);
       p_entries_match : assert (entries_match);
       p_pipeline_state : assert (pipeline_state);
+      p_no_child_order : assert (no_child_order);
     end
   end
 
@@ -570,6 +599,9 @@ module sbr_tracker_formal
 
   a_pipeline_state :
   assert property (@(posedge clk) disable iff (!rst_n) pipeline_state);
+
+  a_no_child_order :
+  assert property (@(posedge clk) disable iff (!rst_n) no_child_order);
 
 `endif
 
