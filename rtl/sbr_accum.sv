@@ -5,12 +5,13 @@
 module sbr_accum
   import sbr_pkg::*;
 #(
-    parameter sbr_cfg_t CFG        = SBR_CFG,
-    parameter type      decision_t = sbr_pkg::decision_t,
-    parameter type      pending_t  = sbr_pkg::pending_t,
-    parameter type      slot_ref_t = sbr_pkg::slot_ref_t,
-    parameter type      buf_addr_t = sbr_pkg::buf_addr_t,
-    parameter type      cnt_evt_t  = sbr_pkg::cnt_evt_t
+    parameter sbr_cfg_t CFG          = SBR_CFG,
+    parameter type      decision_t   = sbr_pkg::decision_t,
+    parameter type      pending_t    = sbr_pkg::pending_t,
+    parameter type      slot_ref_t   = sbr_pkg::slot_ref_t,
+    parameter type      buf_addr_t   = sbr_pkg::buf_addr_t,
+    parameter type      cnt_evt_t    = sbr_pkg::cnt_evt_t,
+    parameter type      replay_end_t = sbr_pkg::replay_end_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -43,6 +44,22 @@ module sbr_accum
     output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_wr_data,
     output logic      [       CFG.STREAM_BITS/16-1:0] rmw_wr_poison,
 
+    // Buffer parking reads
+    output logic                                      rep_rd_valid,
+    output buf_addr_t                                 rep_rd_addr,
+    input  logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rep_rd_data,
+    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_sbe,
+    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_ded,
+
+    // Result read offsets held by the replay reader and the builder
+    output logic [1:0] rep_offset_held,
+    input  logic [1:0] bld_offset_held,
+
+    // Replay ends to op issue
+    output logic        rend_valid,
+    input  logic        rend_ready,
+    output replay_end_t rend,
+
     // Completions, poison and events
     output logic      pend_valid,
     output pending_t  pend,
@@ -64,6 +81,13 @@ module sbr_accum
   logic    d_forward;
   logic    d_pad;
   logic    lanes_valid;
+
+  // Replay path, driven once the replay reader is in
+  assign rep_rd_valid    = 1'b0;
+  assign rep_rd_addr     = '0;
+  assign rep_offset_held = '0;
+  assign rend_valid      = 1'b0;
+  assign rend            = '0;
 
   // ==========================================================================
   // Control

@@ -31,6 +31,13 @@ module sbr_agg_buffer
     output logic      [       CFG.STREAM_BITS/16-1:0] res_rd_sbe,
     output logic      [       CFG.STREAM_BITS/16-1:0] res_rd_ded,
 
+    // Replay reader
+    input  logic                                      rep_rd_valid,
+    input  buf_addr_t                                 rep_rd_addr,
+    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rep_rd_data,
+    output logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_sbe,
+    output logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_ded,
+
     // Error injection
     input  err_inject_t err_inject,
     output logic        err_inject_used
@@ -114,8 +121,10 @@ module sbr_agg_buffer
   bank_t                rmw_rd_bank;
   bank_t                rmw_wr_bank;
   bank_t                res_rd_bank;
+  bank_t                rep_rd_bank;
   logic  [   Banks-1:0] bank_rmw_rd;
   logic  [   Banks-1:0] bank_res_rd;
+  logic  [   Banks-1:0] bank_rep_rd;
   logic  [   Banks-1:0] bank_wr;
   logic  [   Banks-1:0] macro_en;
   logic  [   Banks-1:0] macro_we;
@@ -124,10 +133,12 @@ module sbr_agg_buffer
   assign rmw_rd_bank = rmw_rd_addr.row[1:0];
   assign rmw_wr_bank = rmw_wr_addr.row[1:0];
   assign res_rd_bank = res_rd_addr.row[1:0];
+  assign rep_rd_bank = rep_rd_addr.row[1:0];
 
   for (genvar b = 0; b < Banks; b++) begin : g_request
     assign bank_rmw_rd[b] = rmw_rd_valid && (rmw_rd_bank == bank_t'(b));
     assign bank_res_rd[b] = res_rd_valid && (res_rd_bank == bank_t'(b));
+    assign bank_rep_rd[b] = rep_rd_valid && (rep_rd_bank == bank_t'(b));
     assign bank_wr[b]     = rmw_wr_valid && (rmw_wr_bank == bank_t'(b));
   end
 
@@ -148,13 +159,15 @@ module sbr_agg_buffer
     logic [BankAddrW-1:0] addr;
     logic [ CodeRowW-1:0] wdata;
 
-    assign access = bank_rmw_rd[b] || bank_res_rd[b] || bank_wr[b];
+    assign access = bank_rmw_rd[b] || bank_res_rd[b] || bank_rep_rd[b] || bank_wr[b];
 
     always_comb begin
       if (bank_wr[b]) begin
         next_addr = bank_addr(rmw_wr_addr);
       end else if (bank_res_rd[b]) begin
         next_addr = bank_addr(res_rd_addr);
+      end else if (bank_rep_rd[b]) begin
+        next_addr = bank_addr(rep_rd_addr);
       end else begin
         next_addr = bank_addr(rmw_rd_addr);
       end
@@ -208,39 +221,55 @@ module sbr_agg_buffer
   // Bank of each read at the macro and at its return
   logic  rmw_macro_valid;
   logic  res_macro_valid;
+  logic  rep_macro_valid;
   bank_t rmw_macro_bank;
   bank_t res_macro_bank;
+  bank_t rep_macro_bank;
   logic  rmw_return_valid;
   logic  res_return_valid;
+  logic  rep_return_valid;
   bank_t rmw_return_bank;
   bank_t res_return_bank;
+  bank_t rep_return_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_macro_valid  <= 1'b0;
       res_macro_valid  <= 1'b0;
+      rep_macro_valid  <= 1'b0;
       rmw_macro_bank   <= '0;
       res_macro_bank   <= '0;
+      rep_macro_bank   <= '0;
       rmw_return_valid <= 1'b0;
       res_return_valid <= 1'b0;
+      rep_return_valid <= 1'b0;
       rmw_return_bank  <= '0;
       res_return_bank  <= '0;
+      rep_return_bank  <= '0;
     end else begin
       rmw_macro_valid  <= rmw_rd_valid;
       res_macro_valid  <= res_rd_valid;
+      rep_macro_valid  <= rep_rd_valid;
       rmw_return_valid <= rmw_macro_valid;
       res_return_valid <= res_macro_valid;
+      rep_return_valid <= rep_macro_valid;
       if (rmw_rd_valid) begin
         rmw_macro_bank <= rmw_rd_bank;
       end
       if (res_rd_valid) begin
         res_macro_bank <= res_rd_bank;
       end
+      if (rep_rd_valid) begin
+        rep_macro_bank <= rep_rd_bank;
+      end
       if (rmw_macro_valid) begin
         rmw_return_bank <= rmw_macro_bank;
       end
       if (res_macro_valid) begin
         res_return_bank <= res_macro_bank;
+      end
+      if (rep_macro_valid) begin
+        rep_return_bank <= rep_macro_bank;
       end
     end
   end
@@ -251,15 +280,20 @@ module sbr_agg_buffer
 
   logic [CodeRowW-1:0] rmw_row;
   logic [CodeRowW-1:0] res_row;
+  logic [CodeRowW-1:0] rep_row;
   logic [    SumW-1:0] rmw_word;
   logic [    SumW-1:0] res_word;
+  logic [    SumW-1:0] rep_word;
   logic [   Lanes-1:0] rmw_single;
   logic [   Lanes-1:0] rmw_double;
   logic [   Lanes-1:0] res_single;
   logic [   Lanes-1:0] res_double;
+  logic [   Lanes-1:0] rep_single;
+  logic [   Lanes-1:0] rep_double;
 
   assign rmw_row = bank_rdata[rmw_return_bank];
   assign res_row = bank_rdata[res_return_bank];
+  assign rep_row = bank_rdata[rep_return_bank];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_decode
     sbr_secded_dec u_rmw_dec (
@@ -277,6 +311,14 @@ module sbr_agg_buffer
         .single_error(res_single[lane]),
         .double_error(res_double[lane])
     );
+
+    sbr_secded_dec u_rep_dec (
+        .data_in     (rep_row[lane*CODE_W+:WORD_W]),
+        .check_in    (rep_row[lane*CODE_W+WORD_W+:CHECK_W]),
+        .data_out    (rep_word[lane*WORD_W+:WORD_W]),
+        .single_error(rep_single[lane]),
+        .double_error(rep_double[lane])
+    );
   end
 
   // ==========================================================================
@@ -289,11 +331,15 @@ module sbr_agg_buffer
       rmw_rd_ded <= '0;
       res_rd_sbe <= '0;
       res_rd_ded <= '0;
+      rep_rd_sbe <= '0;
+      rep_rd_ded <= '0;
     end else begin
       rmw_rd_sbe <= rmw_return_valid ? rmw_single : '0;
       rmw_rd_ded <= rmw_return_valid ? rmw_double : '0;
       res_rd_sbe <= res_return_valid ? res_single : '0;
       res_rd_ded <= res_return_valid ? res_double : '0;
+      rep_rd_sbe <= rep_return_valid ? rep_single : '0;
+      rep_rd_ded <= rep_return_valid ? rep_double : '0;
     end
   end
 
@@ -303,6 +349,9 @@ module sbr_agg_buffer
     end
     if (res_return_valid) begin
       res_rd_data <= res_word;
+    end
+    if (rep_return_valid) begin
+      rep_rd_data <= rep_word;
     end
   end
 
@@ -314,22 +363,25 @@ module sbr_agg_buffer
   logic [Banks-1:0] bank_reads;
   logic [Banks-1:0] macro_rmw_rd;
   logic [Banks-1:0] macro_res_rd;
+  logic [Banks-1:0] macro_rep_rd;
   logic [Banks-1:0] macro_reads;
 
-  assign bank_reads = bank_rmw_rd | bank_res_rd;
+  assign bank_reads = bank_rmw_rd | bank_res_rd | bank_rep_rd;
 
   // Read requests as they reach the macros, beside the real en and we
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       macro_rmw_rd <= '0;
       macro_res_rd <= '0;
+      macro_rep_rd <= '0;
     end else begin
       macro_rmw_rd <= bank_rmw_rd;
       macro_res_rd <= bank_res_rd;
+      macro_rep_rd <= bank_rep_rd;
     end
   end
 
-  assign macro_reads = macro_rmw_rd | macro_res_rd;
+  assign macro_reads = macro_rmw_rd | macro_res_rd | macro_rep_rd;
 
   /* verilator lint_off SYNCASYNCNET */
   a_phase_steps :
@@ -340,7 +392,9 @@ module sbr_agg_buffer
   assert property (@(posedge clk) disable iff (!rst_n) (bank_reads & bank_wr) == '0);
 
   a_no_read_read_clash :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_rmw_rd & bank_res_rd) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_rmw_rd & bank_res_rd) == '0 && (bank_rmw_rd & bank_rep_rd) == '0 &&
+      (bank_res_rd & bank_rep_rd) == '0);
 
   a_rmw_read_phase :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_rd_valid |-> rmw_rd_bank == phase);
@@ -353,6 +407,15 @@ module sbr_agg_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       res_rd_valid |-> res_rd_bank == phase + RESULT_READ_BANK_A ||
       res_rd_bank == phase + RESULT_READ_BANK_B);
+
+  a_rep_read_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_rd_valid |-> rep_rd_bank == phase + RESULT_READ_BANK_A ||
+      rep_rd_bank == phase + RESULT_READ_BANK_B);
+
+  a_rep_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_rd_valid |-> 32'(rep_rd_addr.slot) < CFG.SLOTS && 32'(rep_rd_addr.row) < Rows);
 
   a_rmw_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,7 +437,9 @@ module sbr_agg_buffer
   assert property (@(posedge clk) disable iff (!rst_n) (macro_reads & macro_we) == '0);
 
   a_macro_no_read_read_clash :
-  assert property (@(posedge clk) disable iff (!rst_n) (macro_rmw_rd & macro_res_rd) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (macro_rmw_rd & macro_res_rd) == '0 && (macro_rmw_rd & macro_rep_rd) == '0 &&
+      (macro_res_rd & macro_rep_rd) == '0);
 
   a_macro_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(macro_we));
@@ -391,6 +456,11 @@ module sbr_agg_buffer
     a_macro_res_read_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
         macro_res_rd[b] |-> bank_t'(b) == phase + RESULT_READ_BANK_A - 2'd1 ||
+        bank_t'(b) == phase + RESULT_READ_BANK_B - 2'd1);
+
+    a_macro_rep_read_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        macro_rep_rd[b] |-> bank_t'(b) == phase + RESULT_READ_BANK_A - 2'd1 ||
         bank_t'(b) == phase + RESULT_READ_BANK_B - 2'd1);
   end
 
