@@ -80,65 +80,75 @@ module sbr_accum
   logic    d_overwrite;
   logic    d_forward;
   logic    d_pad;
+  logic    d_replay;
+  logic    d_park_late;
   logic    lanes_valid;
 
-  // Replay path, driven once the replay reader is in
-  assign rep_rd_valid    = 1'b0;
-  assign rep_rd_addr     = '0;
-  assign rep_offset_held = '0;
-  assign rend_valid      = 1'b0;
-  assign rend            = '0;
+  logic [CFG.STREAM_BITS/16-1:0] x_park_sbe;
+  logic [CFG.STREAM_BITS/16-1:0] x_park_ded;
 
   // ==========================================================================
   // Control
   // ==========================================================================
 
   sbr_accum_ctrl #(
-      .CFG       (CFG),
-      .decision_t(decision_t),
-      .pending_t (pending_t),
-      .slot_ref_t(slot_ref_t),
-      .buf_addr_t(buf_addr_t),
-      .cnt_evt_t (cnt_evt_t)
+      .CFG         (CFG),
+      .decision_t  (decision_t),
+      .pending_t   (pending_t),
+      .slot_ref_t  (slot_ref_t),
+      .buf_addr_t  (buf_addr_t),
+      .cnt_evt_t   (cnt_evt_t),
+      .replay_end_t(replay_end_t)
   ) u_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase),
-      .row_valid     (row_valid),
-      .row_ready     (row_ready),
-      .row_last      (row_last),
-      .row_pad       (row_pad),
-      .row_frame_err (row_frame_err),
-      .row_high      (row_high),
-      .row_entry_last(row_entry_last),
-      .packet_retire (packet_retire),
-      .dec_valid     (dec_valid),
-      .dec           (dec),
-      .slot_gen      (slot_gen),
-      .rmw_rd_valid  (rmw_rd_valid),
-      .rmw_rd_addr   (rmw_rd_addr),
-      .rmw_wr_valid  (rmw_wr_valid),
-      .rmw_wr_addr   (rmw_wr_addr),
-      .take_issue    (take_issue),
-      .take_high     (take_high),
-      .i_valid       (i_valid),
-      .m_valid       (m_valid),
-      .d_valid       (d_valid),
-      .d_opcode      (d_opcode),
-      .d_dtype       (d_dtype),
-      .d_overwrite   (d_overwrite),
-      .d_forward     (d_forward),
-      .d_pad         (d_pad),
-      .x_sbe         (rmw_rd_sbe),
-      .x_ded         (rmw_rd_ded),
-      .w_poison      (rmw_wr_poison),
-      .pend_valid    (pend_valid),
-      .pend          (pend),
-      .poison_valid  (poison_valid),
-      .poison_ready  (poison_ready),
-      .poison_ref    (poison_ref),
-      .evt_valid     (evt_valid),
-      .evt           (evt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_last       (row_last),
+      .row_pad        (row_pad),
+      .row_frame_err  (row_frame_err),
+      .row_high       (row_high),
+      .row_entry_last (row_entry_last),
+      .packet_retire  (packet_retire),
+      .dec_valid      (dec_valid),
+      .dec            (dec),
+      .slot_gen       (slot_gen),
+      .rmw_rd_valid   (rmw_rd_valid),
+      .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_wr_valid   (rmw_wr_valid),
+      .rmw_wr_addr    (rmw_wr_addr),
+      .rep_rd_valid   (rep_rd_valid),
+      .rep_rd_addr    (rep_rd_addr),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held),
+      .rend_valid     (rend_valid),
+      .rend_ready     (rend_ready),
+      .rend           (rend),
+      .take_issue     (take_issue),
+      .take_high      (take_high),
+      .i_valid        (i_valid),
+      .m_valid        (m_valid),
+      .d_valid        (d_valid),
+      .d_opcode       (d_opcode),
+      .d_dtype        (d_dtype),
+      .d_overwrite    (d_overwrite),
+      .d_forward      (d_forward),
+      .d_pad          (d_pad),
+      .d_replay       (d_replay),
+      .d_park_late    (d_park_late),
+      .x_sbe          (rmw_rd_sbe),
+      .x_ded          (rmw_rd_ded),
+      .x_park_sbe     (x_park_sbe),
+      .x_park_ded     (x_park_ded),
+      .w_poison       (rmw_wr_poison),
+      .pend_valid     (pend_valid),
+      .pend           (pend),
+      .poison_valid   (poison_valid),
+      .poison_ready   (poison_ready),
+      .poison_ref     (poison_ref),
+      .evt_valid      (evt_valid),
+      .evt            (evt)
   );
 
   // ==========================================================================
@@ -161,8 +171,15 @@ module sbr_accum
       .d_overwrite(d_overwrite),
       .d_forward  (d_forward),
       .d_pad      (d_pad),
+      .d_replay   (d_replay),
+      .d_park_late(d_park_late),
       .rd_data    (rmw_rd_data),
       .rd_ded     (rmw_rd_ded),
+      .park_data  (rep_rd_data),
+      .park_sbe   (rep_rd_sbe),
+      .park_ded   (rep_rd_ded),
+      .x_park_sbe (x_park_sbe),
+      .x_park_ded (x_park_ded),
       .w_valid    (lanes_valid),
       .w_data     (rmw_wr_data),
       .w_poison   (rmw_wr_poison)

@@ -5,12 +5,13 @@
 module sbr_accum_ctrl
   import sbr_pkg::*;
 #(
-    parameter sbr_cfg_t CFG        = SBR_CFG,
-    parameter type      decision_t = sbr_pkg::decision_t,
-    parameter type      pending_t  = sbr_pkg::pending_t,
-    parameter type      slot_ref_t = sbr_pkg::slot_ref_t,
-    parameter type      buf_addr_t = sbr_pkg::buf_addr_t,
-    parameter type      cnt_evt_t  = sbr_pkg::cnt_evt_t
+    parameter sbr_cfg_t CFG          = SBR_CFG,
+    parameter type      decision_t   = sbr_pkg::decision_t,
+    parameter type      pending_t    = sbr_pkg::pending_t,
+    parameter type      slot_ref_t   = sbr_pkg::slot_ref_t,
+    parameter type      buf_addr_t   = sbr_pkg::buf_addr_t,
+    parameter type      cnt_evt_t    = sbr_pkg::cnt_evt_t,
+    parameter type      replay_end_t = sbr_pkg::replay_end_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -37,6 +38,17 @@ module sbr_accum_ctrl
     output logic      rmw_wr_valid,
     output buf_addr_t rmw_wr_addr,
 
+    // Buffer parking reads and result read offsets
+    output logic            rep_rd_valid,
+    output buf_addr_t       rep_rd_addr,
+    output logic      [1:0] rep_offset_held,
+    input  logic      [1:0] bld_offset_held,
+
+    // Replay ends
+    output logic        rend_valid,
+    input  logic        rend_ready,
+    output replay_end_t rend,
+
     // Lane control and status
     output logic                             take_issue,
     output logic                             take_high,
@@ -48,8 +60,12 @@ module sbr_accum_ctrl
     output logic                             d_overwrite,
     output logic                             d_forward,
     output logic                             d_pad,
+    output logic                             d_replay,
+    output logic                             d_park_late,
     input  logic    [CFG.STREAM_BITS/16-1:0] x_sbe,
     input  logic    [CFG.STREAM_BITS/16-1:0] x_ded,
+    input  logic    [CFG.STREAM_BITS/16-1:0] x_park_sbe,
+    input  logic    [CFG.STREAM_BITS/16-1:0] x_park_ded,
     input  logic    [CFG.STREAM_BITS/16-1:0] w_poison,
 
     // Completions, poison and events
@@ -69,10 +85,12 @@ module sbr_accum_ctrl
   localparam int Lanes = lanes(CFG);
   localparam int SlotBits = $clog2(CFG.SLOTS);
   localparam int DecW = $bits(decision_t);
-  localparam int DecCountW = $clog2(PACKET_CREDITS + 1);
+  localparam int DecCountW = $clog2(DEC_QUEUE_DEPTH + 1);
   localparam int Contexts = 4;
   localparam int TagW = $clog2(Contexts);
-  localparam int LaneCountW = $clog2(Lanes + 1);
+  localparam int FlagCountW = $clog2(2 * Lanes + 1);
+  localparam int IdW = 2;
+  localparam int RendW = $bits(replay_end_t);
   localparam int QueueDepth = 8;
   localparam int QueueCountW = $clog2(QueueDepth + 1);
   localparam int ReadStages = 3;
@@ -106,6 +124,8 @@ module sbr_accum_ctrl
     logic              pad;
     logic              frame_err;
     logic              forward;
+    logic              replay;
+    logic              park_late;
   } row_ctl_t;
 
   // What the rows of an issued packet need after their read
@@ -117,24 +137,25 @@ module sbr_accum_ctrl
     red_op_e           opcode;
     dtype_e            dtype;
     pkt_meta_t         meta;
+    logic [SLOT_W-1:0] park_slot;
   } context_t;
 
   typedef struct packed {
     logic [GROUP_W-1:0]    group;
     logic [SLOT_W-1:0]     slot;
     logic [SEQ_W-1:0]      seq;
-    logic [LaneCountW-1:0] corrected;
-    logic [LaneCountW-1:0] uncorrectable;
+    logic [FlagCountW-1:0] corrected;
+    logic [FlagCountW-1:0] uncorrectable;
     logic                  framing;
   } ecc_rec_t;
 
-  // Balanced adder tree over the lane flags
-  function automatic logic [LaneCountW-1:0] count_lanes(logic [Lanes-1:0] flags);
-    logic [LaneCountW-1:0] node[2*Lanes-1];
-    for (int i = 0; i < Lanes; i++) begin
-      node[Lanes-1+i] = LaneCountW'(flags[i]);
+  // Balanced adder tree over the lane flags of the stored and parked words
+  function automatic logic [FlagCountW-1:0] count_lanes(logic [2*Lanes-1:0] flags);
+    logic [FlagCountW-1:0] node[4*Lanes-1];
+    for (int i = 0; i < 2 * Lanes; i++) begin
+      node[2*Lanes-1+i] = FlagCountW'(flags[i]);
     end
-    for (int i = Lanes - 2; i >= 0; i--) begin
+    for (int i = 2 * Lanes - 2; i >= 0; i--) begin
       node[i] = node[2*i+1] + node[2*i+2];
     end
     return node[0];
@@ -155,7 +176,7 @@ module sbr_accum_ctrl
 
   sbr_fifo_1r1w #(
       .WIDTH(DecW),
-      .DEPTH(PACKET_CREDITS)
+      .DEPTH(DEC_QUEUE_DEPTH)
   ) u_dec_fifo (
       .clk  (clk),
       .rst_n(rst_n),
@@ -180,6 +201,7 @@ module sbr_accum_ctrl
   // extra cycle.
   logic                        cur_valid;
   decision_t                   cur;
+  logic      [        IdW-1:0] cur_id;
   logic      [      ROW_W-1:0] cur_row;
   logic                        cur_stale;
   logic      [       TagW-1:0] cur_tag;
@@ -188,11 +210,20 @@ module sbr_accum_ctrl
   logic                        phase_due;
   logic                        discard;
   logic                        hold;
+  logic                        row_take;
+  logic                        rep_take;
   logic                        take;
+  logic                        take_last;
   logic                        first_issue;
+  logic                        rep_finish;
   logic                        finish;
   logic                        load;
   logic      [       TagW-1:0] issue_tag;
+  logic                        bound_valid;
+  logic      [        IdW-1:0] bound_id;
+  logic      [      ROW_W-1:0] bound_row;
+  logic                        bound_late;
+  logic                        bound_match;
   context_t                    ctx          [Contexts];
   logic                        poison_room;
   logic                        ecc_room;
@@ -211,12 +242,22 @@ module sbr_accum_ctrl
   // The generation compare gates only the issue, never row_ready, so the
   // 1,024-way generation mux stays off the ingress handshake. A row of a
   // packet that went stale still waits for its phase before it is dropped.
-  assign row_ready = cur_valid && (discard || (phase_due && !hold));
-  assign take = row_valid && row_ready;
+  assign row_ready = cur_valid && !cur.replay && (discard || (phase_due && !hold));
+  assign row_take = row_valid && row_ready;
+
+  // A replay takes its own rows, each only with the parking row prefetched
+  // for exactly this take. It ends at once when refused or stale, and a
+  // generation lost at a take drops that row as for a packet.
+  assign bound_match = bound_valid && (bound_id == cur_id) && (bound_row == cur_row);
+  assign rep_take = cur_valid && cur.replay && !discard && phase_due && !hold && bound_match;
+  assign rep_finish = cur_valid && cur.replay && (discard || (rep_take && take_last));
+
+  assign take = row_take || rep_take;
+  assign take_last = cur.replay ? (cur_row == cur.last_row) : row_last;
   assign take_issue = take && !discard && gen_match;
-  assign take_high = row_high;
+  assign take_high = row_high && !cur.replay;
   assign first_issue = take_issue && (cur_row == '0);
-  assign finish = take && row_last;
+  assign finish = (row_take && row_last) || rep_finish;
   assign issue_tag = first_issue ? free_tag : cur_tag;
 
   assign load = !cur_valid || finish;
@@ -228,12 +269,16 @@ module sbr_accum_ctrl
     if (!rst_n) begin
       cur_valid <= 1'b0;
       cur       <= '0;
+      cur_id    <= '0;
       cur_row   <= '0;
       cur_stale <= 1'b0;
     end else if (load) begin
       cur_valid <= !dec_empty || dec_valid;
       cur_row   <= '0;
       cur_stale <= 1'b0;
+      if (!dec_empty || dec_valid) begin
+        cur_id <= cur_id + 1'b1;
+      end
       if (!dec_empty) begin
         cur <= dec_head;
       end else if (dec_valid) begin
@@ -270,7 +315,8 @@ module sbr_accum_ctrl
           gen: cur.gen,
           opcode: cur.opcode,
           dtype: cur.dtype,
-          meta: cur.meta
+          meta: cur.meta,
+          park_slot: cur.park_slot
       };
     end
   end
@@ -279,7 +325,7 @@ module sbr_accum_ctrl
     if (!rst_n) begin
       packet_retire <= 1'b0;
     end else begin
-      packet_retire <= finish;
+      packet_retire <= row_take && row_last;
     end
   end
 
@@ -329,13 +375,15 @@ module sbr_accum_ctrl
         ctl_i.slot      <= cur.slot;
         ctl_i.row       <= cur_row;
         ctl_i.first     <= (cur_row == '0);
-        ctl_i.last      <= row_last;
+        ctl_i.last      <= take_last;
         // A row that ends a badly framed packet is written poisoned like a
         // padded row, so a completion that races the framing abort still
         // reads it as uncorrectable.
-        ctl_i.pad       <= row_pad || row_frame_err;
-        ctl_i.frame_err <= row_frame_err;
+        ctl_i.pad       <= !cur.replay && (row_pad || row_frame_err);
+        ctl_i.frame_err <= !cur.replay && row_frame_err;
         ctl_i.forward   <= 1'b0;
+        ctl_i.replay    <= cur.replay;
+        ctl_i.park_late <= bound_late;
       end
       ctl_m    <= ctl_i_next;
       ctl_d    <= ctl_m;
@@ -359,6 +407,112 @@ module sbr_accum_ctrl
   end
 
   // ==========================================================================
+  // Replay reads
+  // ==========================================================================
+
+  // A replay starts only once no row of its parking slot is left between
+  // take and write, so every parked row has reached the macro before it is
+  // read. The park can be the decision just ahead of a queued replay.
+  logic slot_writing_cur;
+  logic slot_writing_head;
+  logic cur_park_clear;
+  logic head_park_clear;
+
+  function automatic logic in_pipe(logic valid, logic [SLOT_W-1:0] ctl_slot,
+                                   logic [SLOT_W-1:0] slot);
+    return valid && (ctl_slot == slot);
+  endfunction
+
+  always_comb begin
+    slot_writing_cur = in_pipe(ctl_i.valid, ctl_i.slot, cur.park_slot) ||
+        in_pipe(ctl_m.valid, ctl_m.slot, cur.park_slot) ||
+        in_pipe(ctl_d.valid, ctl_d.slot, cur.park_slot) || in_pipe(
+        ctl_x.valid, ctl_x.slot, cur.park_slot) || in_pipe(ctl_w.valid, ctl_w.slot, cur.park_slot);
+    slot_writing_head = in_pipe(ctl_i.valid, ctl_i.slot, dec_head.park_slot) ||
+        in_pipe(ctl_m.valid, ctl_m.slot, dec_head.park_slot) ||
+        in_pipe(ctl_d.valid, ctl_d.slot, dec_head.park_slot) ||
+        in_pipe(ctl_x.valid, ctl_x.slot, dec_head.park_slot) ||
+        in_pipe(ctl_w.valid, ctl_w.slot, dec_head.park_slot);
+    for (int s = 0; s < LaneStages; s++) begin
+      slot_writing_cur = slot_writing_cur || in_pipe(ctl_p[s].valid, ctl_p[s].slot, cur.park_slot);
+      slot_writing_head = slot_writing_head ||
+          in_pipe(ctl_p[s].valid, ctl_p[s].slot, dec_head.park_slot);
+    end
+  end
+
+  assign cur_park_clear = !slot_writing_cur;
+  assign head_park_clear = !slot_writing_head &&
+      !(cur_valid && !cur.replay && cur.accept && (cur.slot == dec_head.park_slot));
+
+  sbr_replay_read #(
+      .decision_t(decision_t),
+      .buf_addr_t(buf_addr_t),
+      .ID_W      (IdW)
+  ) u_replay_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .cur_valid      (cur_valid),
+      .cur            (cur),
+      .cur_id         (cur_id),
+      .cur_row        (cur_row),
+      .cur_discard    (discard),
+      .cur_park_clear (cur_park_clear),
+      .head_valid     (!dec_empty),
+      .head           (dec_head),
+      .head_park_clear(head_park_clear),
+      .bound_valid    (bound_valid),
+      .bound_id       (bound_id),
+      .bound_row      (bound_row),
+      .bound_late     (bound_late),
+      .bound_taken    (rep_take),
+      .rep_rd_valid   (rep_rd_valid),
+      .rep_rd_addr    (rep_rd_addr),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held)
+  );
+
+  // ==========================================================================
+  // Replay ends
+  // ==========================================================================
+
+  logic                    rend_push;
+  logic                    rend_full;
+  logic                    rend_empty;
+  replay_end_t             rend_in;
+  logic        [RendW-1:0] rend_head_bits;
+
+  assign rend_push = rep_finish;
+
+  always_comb begin
+    rend_in            = '0;
+    rend_in.park_valid = cur.park_valid;
+    rend_in.group      = cur.meta.group;
+    rend_in.slot       = cur.park_slot;
+    rend_in.gen        = cur.park_gen;
+  end
+
+  sbr_fifo #(
+      .WIDTH(RendW),
+      .DEPTH(REPLAY_CREDITS)
+  ) u_rend_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (rend_push),
+      .wdata(rend_in),
+      .full (rend_full),
+      .pop  (rend_valid && rend_ready),
+      .rdata(rend_head_bits),
+      .empty(rend_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rend_valid   = !rend_empty;
+  assign rend         = replay_end_t'(rend_head_bits);
+
+  // ==========================================================================
   // Lane control
   // ==========================================================================
 
@@ -367,6 +521,8 @@ module sbr_accum_ctrl
   assign d_valid      = ctl_d.valid;
   assign d_forward    = ctl_d.forward;
   assign d_pad        = ctl_d.pad;
+  assign d_replay     = ctl_d.replay;
+  assign d_park_late  = ctl_d.park_late;
 
   assign rmw_wr_valid = ctl_w.valid;
 
@@ -392,10 +548,13 @@ module sbr_accum_ctrl
   // A forwarded row can read a word that is stale or never written, and its
   // poison arrives with the forwarded sum instead.
   logic                  read_used;
+  logic                  park_used;
   logic [     Lanes-1:0] sbe_used;
   logic [     Lanes-1:0] ded_used;
-  logic [LaneCountW-1:0] sbe_count;
-  logic [LaneCountW-1:0] ded_count;
+  logic [     Lanes-1:0] park_sbe_used;
+  logic [     Lanes-1:0] park_ded_used;
+  logic [FlagCountW-1:0] sbe_count;
+  logic [FlagCountW-1:0] ded_count;
   logic                  ded_hit;
   logic                  posted_q;
   logic                  posted_before;
@@ -405,9 +564,16 @@ module sbr_accum_ctrl
   assign read_used = ctl_x.valid && !ctx[ctl_x.tag].overwrite && !ctl_x.pad && !ctl_x.forward;
   assign sbe_used = read_used ? x_sbe : '0;
   assign ded_used = read_used ? x_ded : '0;
-  assign sbe_count = count_lanes(sbe_used);
-  assign ded_count = count_lanes(ded_used);
-  assign ded_hit = (ded_used != '0);
+
+  // The parked word of a replay row is used in every lane, as the operand
+  // of a packet row is; a prefetch whose take slipped never reaches X
+  assign park_used = ctl_x.valid && ctl_x.replay;
+  assign park_sbe_used = park_used ? x_park_sbe : '0;
+  assign park_ded_used = park_used ? x_park_ded : '0;
+
+  assign sbe_count = count_lanes({park_sbe_used, sbe_used});
+  assign ded_count = count_lanes({park_ded_used, ded_used});
+  assign ded_hit = (ded_used != '0) || (park_ded_used != '0);
 
   // One poison op per packet; an uncorrectable word wins over framing
   assign posted_before = !ctl_x.first && posted_q;
@@ -596,13 +762,33 @@ module sbr_accum_ctrl
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Decisions held: queued plus the current one
+  // Decisions held: queued plus the current one, split into headers and
+  // replays. A replay's credit is out until op issue pops its end.
   logic [ DecCountW:0] held;
+  logic [ DecCountW:0] replays_held;
+  logic [ DecCountW:0] headers_held;
+  logic [ DecCountW:0] replays_out;
   logic [Contexts-1:0] tag_busy;
+  logic                dec_replay_in;
+  logic                rend_pop;
 
   assign held = (DecCountW + 1)'(dec_count) + (DecCountW + 1)'(cur_valid);
+  assign dec_replay_in = dec_valid && dec.replay;
+  assign rend_pop = rend_valid && rend_ready;
+  assign headers_held = held - replays_held;
 
-  // FP8 rows alternate low and high halves of one beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replays_held <= '0;
+      replays_out  <= '0;
+    end else begin
+      replays_held <= replays_held + (DecCountW + 1)'(dec_replay_in) - (DecCountW + 1)'(rend_push);
+      replays_out  <= replays_out + (DecCountW + 1)'(dec_replay_in) - (DecCountW + 1)'(rend_pop);
+    end
+  end
+
+  // FP8 rows alternate low and high halves of one beat; replay rows are
+  // whole parked rows and take no part
   logic low_open;
   logic high_due;
 
@@ -611,8 +797,23 @@ module sbr_accum_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_open <= 1'b0;
-    end else if (take) begin
+    end else if (row_take) begin
       low_open <= !row_high && !row_last && is_fp8(cur.dtype);
+    end
+  end
+
+  // Rows of every parking slot between take and write
+  logic rep_slot_writing;
+
+  always_comb begin
+    rep_slot_writing = in_pipe(ctl_i.valid, ctl_i.slot, rep_rd_addr.slot) ||
+        in_pipe(ctl_m.valid, ctl_m.slot, rep_rd_addr.slot) ||
+        in_pipe(ctl_d.valid, ctl_d.slot, rep_rd_addr.slot) ||
+        in_pipe(ctl_x.valid, ctl_x.slot, rep_rd_addr.slot) ||
+        in_pipe(ctl_w.valid, ctl_w.slot, rep_rd_addr.slot);
+    for (int s = 0; s < LaneStages; s++) begin
+      rep_slot_writing = rep_slot_writing ||
+          in_pipe(ctl_p[s].valid, ctl_p[s].slot, rep_rd_addr.slot);
     end
   end
 
@@ -656,27 +857,107 @@ module sbr_accum_ctrl
   a_decision_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> !dec_full);
 
-  a_decision_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= PACKET_CREDITS);
+  a_header_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(headers_held) <= PACKET_CREDITS);
+
+  a_replay_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(replays_out) <= REPLAY_CREDITS);
 
   a_rows_per_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> row_last == (cur_row == cur.last_row));
+      row_take |-> row_last == (cur_row == cur.last_row));
 
   a_frame_err_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) take && row_frame_err |-> row_last);
+  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_frame_err |-> row_last);
 
   a_last_row_from_last_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) take && row_last |-> row_entry_last);
+  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_last |-> row_entry_last);
 
   a_high_after_low :
-  assert property (@(posedge clk) disable iff (!rst_n) take && row_high |-> low_open);
+  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_high |-> low_open);
 
   a_low_then_high :
-  assert property (@(posedge clk) disable iff (!rst_n) take && low_open |-> row_high);
+  assert property (@(posedge clk) disable iff (!rst_n) row_take && low_open |-> row_high);
 
   a_high_on_odd_row :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> row_high == high_due);
+  assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_high == high_due);
+
+  // Replays: one end per decision, pushed as it leaves
+  a_replay_end_on_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && cur_valid && cur.replay |-> rend_push);
+
+  a_replay_end_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rend_push |-> cur_valid && cur.replay && load);
+
+  a_replay_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rend_push |-> !rend_full);
+
+  a_replay_rows_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_valid && cur.replay |-> !row_ready && !row_take);
+
+  a_replay_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_valid && cur.replay && cur.accept |->
+      cur.park_valid && !cur.overwrite && cur.opcode == RED_SUM && 32'(cur.park_slot) < CFG.SLOTS);
+
+  a_parking_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_take |-> slot_gen[cur.park_slot[SlotBits-1:0]] == cur.park_gen);
+
+  // A take uses only the parking row prefetched for it, exactly D cycles before
+  a_take_bound_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_take && !bound_late |-> $past(
+      rep_rd_valid, 1
+  ) && $past(
+      rep_rd_addr.slot, 1
+  ) == cur.park_slot && $past(
+      rep_rd_addr.row, 1
+  ) == cur_row);
+
+  a_take_bound_late :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_take && bound_late |-> $past(
+      rep_rd_valid, 2
+  ) && $past(
+      rep_rd_addr.slot, 2
+  ) == cur.park_slot && $past(
+      rep_rd_addr.row, 2
+  ) == cur_row);
+
+  // The parked word meets its row at X, from the read bound to its take
+  a_parked_word_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_x.valid && ctl_x.replay && !ctl_x.park_late |-> $past(
+      rep_rd_valid, TakeToX + 1
+  ) && $past(
+      rep_rd_addr.slot, TakeToX + 1
+  ) == ctx[ctl_x.tag].park_slot && $past(
+      rep_rd_addr.row, TakeToX + 1
+  ) == ctl_x.row);
+
+  a_parked_word_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_x.valid && ctl_x.replay && ctl_x.park_late |-> $past(
+      rep_rd_valid, TakeToX + 2
+  ) && $past(
+      rep_rd_addr.slot, TakeToX + 2
+  ) == ctx[ctl_x.tag].park_slot && $past(
+      rep_rd_addr.row, TakeToX + 2
+  ) == ctl_x.row);
+
+  a_parking_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_rd_valid |-> !rep_slot_writing);
+
+  a_replay_offset_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_valid && cur.replay && !discard && cur_row != '0 |->
+      rep_offset_held != '0 && rep_offset_held == $past(
+      rep_offset_held
+  ));
+
+  a_replay_offset_not_builders :
+  assert property (@(posedge clk) disable iff (!rst_n) (rep_offset_held & bld_offset_held) == '0);
 
   a_accepted_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)

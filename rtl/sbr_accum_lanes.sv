@@ -26,10 +26,19 @@ module sbr_accum_lanes
     input logic    d_overwrite,
     input logic    d_forward,
     input logic    d_pad,
+    input logic    d_replay,
+    input logic    d_park_late,
 
     // Lane input stage, from the buffer's output flops
     input logic [CFG.STREAM_BITS/16*WORD_W-1:0] rd_data,
     input logic [       CFG.STREAM_BITS/16-1:0] rd_ded,
+
+    // Parked words, from the buffer's output flops one or two cycles early
+    input  logic [CFG.STREAM_BITS/16*WORD_W-1:0] park_data,
+    input  logic [       CFG.STREAM_BITS/16-1:0] park_sbe,
+    input  logic [       CFG.STREAM_BITS/16-1:0] park_ded,
+    output logic [       CFG.STREAM_BITS/16-1:0] x_park_sbe,
+    output logic [       CFG.STREAM_BITS/16-1:0] x_park_ded,
 
     // Lane output, written to the buffer
     output logic                                 w_valid,
@@ -133,11 +142,46 @@ module sbr_accum_lanes
     );
   end
 
+  // ==========================================================================
+  // Parked words
+  // ==========================================================================
+
+  // A parking read at offset A returns two cycles before its row's X stage
+  // and one at offset B three, so the word waits one or two cycles here and
+  // replaces the widened operand on the way into X. The widening and the
+  // adder keep their own stages.
+  typedef struct packed {
+    logic [Lanes-1:0][WORD_W-1:0] data;
+    logic [Lanes-1:0]             sbe;
+    logic [Lanes-1:0]             ded;
+  } parked_t;
+
+  parked_t park_early;
+  parked_t park_late;
+  parked_t park_pick;
+
+  always_ff @(posedge clk) begin
+    park_early <= '{data: park_data, sbe: park_sbe, ded: park_ded};
+    park_late  <= park_early;
+  end
+
+  assign park_pick = d_park_late ? park_late : park_early;
+
   always_ff @(posedge clk) begin
     if (d_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        operand_x[lane] <= operand_d[lane];
+        operand_x[lane] <= d_replay ? park_pick.data[lane] : operand_d[lane];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_park_sbe <= '0;
+      x_park_ded <= '0;
+    end else begin
+      x_park_sbe <= (d_valid && d_replay) ? park_pick.sbe : '0;
+      x_park_ded <= (d_valid && d_replay) ? park_pick.ded : '0;
     end
   end
 
@@ -203,7 +247,8 @@ module sbr_accum_lanes
     // The op four cycles ahead on this row has not written yet; its sum and
     // poison come straight from the lane output.
     assign stored = ctl.forward ? lane_result[lane] : rd_data[lane*WORD_W+:WORD_W];
-    assign poison_in = ctl.pad || (!ctl.overwrite && (ctl.forward ? w_poison[lane] : rd_ded[lane]));
+    assign poison_in = ctl.pad || x_park_ded[lane] ||
+        (!ctl.overwrite && (ctl.forward ? w_poison[lane] : rd_ded[lane]));
 
     sbr_lane u_lane (
         .clk       (clk),
