@@ -17,6 +17,8 @@ module sbr_counters
     // Slot and sequence are for the event queue only
     input  cnt_evt_t                      evt                    [EVT_SOURCES],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          park_event,
+    input  logic                          replay_event,
     input  logic                          clear_valid,
     input  logic        [    GROUP_W-1:0] clear_group,
     input  logic                          free_valid,
@@ -86,16 +88,22 @@ module sbr_counters
   // ==========================================================================
 
   logic        [Sources-1:0] in_valid_q;
-  evt_fields_t               in_evt_q   [Sources];
+  evt_fields_t               in_evt_q       [Sources];
+  logic                      park_event_q;
+  logic                      replay_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q <= '0;
+      in_valid_q     <= '0;
+      park_event_q   <= 1'b0;
+      replay_event_q <= 1'b0;
       for (int s = 0; s < Sources; s++) begin
         in_evt_q[s] <= '0;
       end
     end else begin
-      in_valid_q <= evt_valid;
+      in_valid_q     <= evt_valid;
+      park_event_q   <= park_event;
+      replay_event_q <= replay_event;
       for (int s = 0; s < Sources; s++) begin
         if (evt_valid[s]) begin
           in_evt_q[s].kind        <= evt[s].kind;
@@ -190,6 +198,8 @@ module sbr_counters
         global_inc_q[c]   <= IncW'($countones(global_hit[c]));
         global_count_q[c] <= global_count_q[c] + 32'(global_inc_q[c]);
       end
+      global_inc_q[GC_PARKS]   <= IncW'(park_event_q);
+      global_inc_q[GC_REPLAYS] <= IncW'(replay_event_q);
       for (int r = 0; r < DROP_REASONS; r++) begin
         drop_inc_q[r]   <= IncW'($countones(drop_hit[r]));
         drop_count_q[r] <= drop_count_q[r] + 32'(drop_inc_q[r]);

@@ -32,7 +32,8 @@ module sbr_group_table
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [GROUP_W-1:0] status_group,
     /* verilator lint_on UNUSEDSIGNAL */
-    output group_state_e               status_state
+    output group_state_e               status_state,
+    output logic                       status_child_order
 );
 
   // --------------------------------------------------------------------------
@@ -66,9 +67,6 @@ module sbr_group_table
 
   assign grp_rd_state = state_q[grp_rd_group[GroupBits-1:0]];
   assign grp_rd_ptr   = ptr_q[grp_rd_group[GroupBits-1:0]];
-
-  // Software view of one group's state
-  assign status_state = state_q[status_group[GroupBits-1:0]];
 
   // ==========================================================================
   // Newest allocated chunk of each window position
@@ -170,6 +168,32 @@ module sbr_group_table
   end
 
   assign newest_pick = newest_read[own_pos];
+
+  // ==========================================================================
+  // Software view of one group
+  // ==========================================================================
+
+  // The child-order bit of both copies is kept in flops beside the RAM, so
+  // the status read never takes a RAM cycle from the ops
+  logic [          1:0] order_q      [CFG.GROUPS];
+  logic                 written_copy;
+  logic [GroupBits-1:0] status_index;
+
+  assign written_copy = !is_create && !own_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < CFG.GROUPS; g++) begin
+        order_q[g] <= '0;
+      end
+    end else if (write_row) begin
+      order_q[own_group][written_copy] <= op_q.cmd.cfg.child_order;
+    end
+  end
+
+  assign status_index       = status_group[GroupBits-1:0];
+  assign status_state       = state_q[status_index];
+  assign status_child_order = order_q[status_index][ptr_q[status_index]];
 
   // Config RAM
   logic                 ram_en;

@@ -48,6 +48,7 @@ module sbr_regs
     input  logic         [                    QUOTA_W-1:0] grp_status_used,
     input  logic         [                    QUOTA_W-1:0] grp_status_quota,
     input  group_state_e                                   grp_status_state,
+    input  logic                                           grp_status_child_order,
     output logic                                           ingress_enable,
     output logic         [                           23:0] wrr_weights,
     output err_inject_t                                    err_inject,
@@ -470,7 +471,15 @@ module sbr_regs
           end
         end
         RD_STATUS: begin
-          r_data_q   <= {5'd0, grp_status_quota, 2'd0, grp_status_state, 1'b0, grp_status_used};
+          r_data_q <= {
+            5'd0,
+            grp_status_quota,
+            1'b0,
+            grp_status_child_order,
+            grp_status_state,
+            1'b0,
+            grp_status_used
+          };
           rd_state_q <= RD_RESPOND;
         end
         RD_COUNTER: begin

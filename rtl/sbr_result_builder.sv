@@ -21,6 +21,10 @@ module sbr_result_builder
     input logic [      1:0] phase,
     input logic [GEN_W-1:0] slot_gen[CFG.SLOTS],
 
+    // Result read offsets held by the replay reader and by this builder
+    input  logic [1:0] rep_offset_held,
+    output logic [1:0] bld_offset_held,
+
     // Releases, decisions, completed results and copy requests
     input  logic                   release_valid,
     input  logic      [SLOT_W-1:0] release_slot,
@@ -95,6 +99,10 @@ module sbr_result_builder
   // counter leaves reset at zero, which is the B start phase.
   localparam logic [1:0] StartPhaseA = 2'd3 - RESULT_READ_BANK_A;
   localparam logic [1:0] StartPhaseB = 2'd3 - RESULT_READ_BANK_B;
+  localparam int OffsetA = 0;
+  localparam int OffsetB = 1;
+  localparam logic [1:0] HeldA = 2'b01;
+  localparam logic [1:0] HeldB = 2'b10;
 
   typedef struct packed {
     logic [BufW-1:0]      buf_index;
@@ -210,14 +218,24 @@ module sbr_result_builder
   logic                    go_known;
   pkt_meta_t               go_meta;
 
-  // Start conditions are registered, so only the grants reach read_start
+  // Start conditions are registered, so only the grants reach read_start.
+  // The replay reader raises its hold of offset A after phase 2 and of B
+  // after phase 1, so a hold seen a cycle before the start is still seen at
+  // the start. A hold that ends in that cycle costs the offset one turn.
+  logic                    start_a;
+  logic                    start_b;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_cycle <= (StartPhaseA == 2'd0) || (StartPhaseB == 2'd0);
+      start_a <= (StartPhaseA == 2'd0);
+      start_b <= (StartPhaseB == 2'd0);
     end else begin
-      start_cycle <= (phase == StartPhaseA - 1'b1) || (phase == StartPhaseB - 1'b1);
+      start_a <= (phase == StartPhaseA - 1'b1) && !rep_offset_held[OffsetA];
+      start_b <= (phase == StartPhaseB - 1'b1) && !rep_offset_held[OffsetB];
     end
   end
+
+  assign start_cycle = start_a || start_b;
 
   // Held copy
   logic copy_held;
@@ -367,6 +385,17 @@ module sbr_result_builder
 
   assign rd_valid = rd_active;
   assign rd_addr  = '{slot: rd_slot, row: rd_row};
+
+  // Offset held from the start to the last row read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bld_offset_held <= '0;
+    end else if (go) begin
+      bld_offset_held <= start_b ? HeldB : HeldA;
+    end else if (issue_final) begin
+      bld_offset_held <= '0;
+    end
+  end
 
   always_comb begin
     issue_tag            = '0;
@@ -798,7 +827,44 @@ module sbr_result_builder
 
   a_start_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_cycle == ((phase == StartPhaseA) || (phase == StartPhaseB)));
+      start_cycle |-> (phase == StartPhaseA) || (phase == StartPhaseB));
+
+  // Offsets of the reads
+  logic [1:0] read_offset;
+
+  assign read_offset = (2'(rd_addr.row) == phase + RESULT_READ_BANK_A) ? HeldA : HeldB;
+
+  a_offset_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> bld_offset_held == read_offset);
+
+  a_offset_not_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> (read_offset & rep_offset_held) == '0);
+
+  a_offset_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(bld_offset_held) <= 1);
+
+  // Replay holds rise two cycles after the builder's start on that offset
+  logic [1:0] replay_claims;
+  logic [1:0] replay_held_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_held_last <= '0;
+    end else begin
+      replay_held_last <= rep_offset_held;
+    end
+  end
+
+  assign replay_claims = rep_offset_held & ~replay_held_last;
+
+  a_replay_claim_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_claims[OffsetA] |-> phase == StartPhaseA + 2'd2);
+
+  a_replay_claim_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_claims[OffsetB] |-> phase == StartPhaseB + 2'd2);
 
   a_new_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
