@@ -146,6 +146,16 @@ module sbr_top
   logic                           cmd_op_ready;
   op_t                            cmd_op;
 
+  // Child-order replays and their ends
+  logic                           replay_valid;
+  logic                           replay_ready;
+  replay_req_t                    replay_req;
+  logic                           rend_valid;
+  logic                           rend_ready;
+  replay_end_t                    rend;
+  logic                           park_event;
+  logic                           replay_event;
+
   // Allocator outputs
   logic         [      GEN_W-1:0] slot_gen                [  CFG.SLOTS];
   logic                           release_valid;
@@ -160,6 +170,7 @@ module sbr_top
   logic         [    QUOTA_W-1:0] grp_status_used;
   logic         [    QUOTA_W-1:0] grp_status_quota;
   group_state_e                   grp_status_state;
+  logic                           grp_status_child_order;
 
   // Tracker outputs
   logic                           dec_valid;
@@ -199,6 +210,13 @@ module sbr_top
   logic         [       SumW-1:0] res_rd_data;
   logic         [      Lanes-1:0] res_rd_sbe;
   logic         [      Lanes-1:0] res_rd_ded;
+  logic                           rep_rd_valid;
+  buf_addr_t                      rep_rd_addr;
+  logic         [       SumW-1:0] rep_rd_data;
+  logic         [      Lanes-1:0] rep_rd_sbe;
+  logic         [      Lanes-1:0] rep_rd_ded;
+  logic         [            1:0] rep_offset_held;
+  logic         [            1:0] bld_offset_held;
   err_inject_t                    err_inject;
   logic                           err_inject_used;
   logic                           pend_valid;
@@ -309,10 +327,12 @@ module sbr_top
   // ==========================================================================
 
   sbr_op_issue #(
-      .CFG       (CFG),
-      .op_t      (op_t),
-      .hdr_req_t (hdr_req_t),
-      .slot_ref_t(slot_ref_t)
+      .CFG         (CFG),
+      .op_t        (op_t),
+      .hdr_req_t   (hdr_req_t),
+      .slot_ref_t  (slot_ref_t),
+      .replay_req_t(replay_req_t),
+      .replay_end_t(replay_end_t)
   ) u_op_issue (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -336,6 +356,12 @@ module sbr_top
       .cmd_op_valid    (cmd_op_valid),
       .cmd_op_ready    (cmd_op_ready),
       .cmd_op          (cmd_op),
+      .replay_valid    (replay_valid),
+      .replay_ready    (replay_ready),
+      .replay_req      (replay_req),
+      .rend_valid      (rend_valid),
+      .rend_ready      (rend_ready),
+      .rend            (rend),
       .op_valid        (op_valid),
       .op              (op)
   );
@@ -345,27 +371,28 @@ module sbr_top
       .op_t (op_t),
       .g2a_t(g2a_t)
   ) u_group_table (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .op_valid       (op_valid),
-      .op             (op),
-      .g2a_valid      (g2a_valid),
-      .g2a            (g2a),
-      .grp_rd_group   (grp_rd_group),
-      .grp_rd_state   (grp_rd_state),
-      .grp_rd_ptr     (grp_rd_ptr),
-      .grp_wr_valid   (grp_wr_valid),
-      .grp_wr_group   (grp_wr_group),
-      .grp_wr_state   (grp_wr_state),
-      .grp_wr_ptr     (grp_wr_ptr),
-      .newest_wr_valid(newest_wr_valid),
-      .newest_wr_group(newest_wr_group),
-      .newest_wr_all  (newest_wr_all),
-      .newest_wr_pos  (newest_wr_pos),
-      .newest_wr_set  (newest_wr_set),
-      .newest_wr_seq  (newest_wr_seq),
-      .status_group   (grp_status_group),
-      .status_state   (grp_status_state)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .op_valid          (op_valid),
+      .op                (op),
+      .g2a_valid         (g2a_valid),
+      .g2a               (g2a),
+      .grp_rd_group      (grp_rd_group),
+      .grp_rd_state      (grp_rd_state),
+      .grp_rd_ptr        (grp_rd_ptr),
+      .grp_wr_valid      (grp_wr_valid),
+      .grp_wr_group      (grp_wr_group),
+      .grp_wr_state      (grp_wr_state),
+      .grp_wr_ptr        (grp_wr_ptr),
+      .newest_wr_valid   (newest_wr_valid),
+      .newest_wr_group   (newest_wr_group),
+      .newest_wr_all     (newest_wr_all),
+      .newest_wr_pos     (newest_wr_pos),
+      .newest_wr_set     (newest_wr_set),
+      .newest_wr_seq     (newest_wr_seq),
+      .status_group      (grp_status_group),
+      .status_state      (grp_status_state),
+      .status_child_order(grp_status_child_order)
   );
 
   sbr_slot_alloc #(
@@ -416,7 +443,8 @@ module sbr_top
       .deadline_wr_t(deadline_wr_t),
       .copy_req_t   (copy_req_t),
       .pkt_meta_t   (pkt_meta_t),
-      .cnt_evt_t    (cnt_evt_t)
+      .cnt_evt_t    (cnt_evt_t),
+      .replay_req_t (replay_req_t)
   ) u_tracker (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -435,7 +463,12 @@ module sbr_top
       .notify_req_valid(notify_req_valid),
       .notify_req      (notify_req),
       .evt_valid       (evt_valid[EvTracker]),
-      .evt             (evt[EvTracker])
+      .evt             (evt[EvTracker]),
+      .replay_valid    (replay_valid),
+      .replay_ready    (replay_ready),
+      .replay_req      (replay_req),
+      .park_event      (park_event),
+      .replay_event    (replay_event)
   );
 
   // ==========================================================================
@@ -515,44 +548,55 @@ module sbr_top
   // ==========================================================================
 
   sbr_accum #(
-      .CFG       (CFG),
-      .decision_t(decision_t),
-      .pending_t (pending_t),
-      .slot_ref_t(slot_ref_t),
-      .buf_addr_t(buf_addr_t),
-      .cnt_evt_t (cnt_evt_t)
+      .CFG         (CFG),
+      .decision_t  (decision_t),
+      .pending_t   (pending_t),
+      .slot_ref_t  (slot_ref_t),
+      .buf_addr_t  (buf_addr_t),
+      .cnt_evt_t   (cnt_evt_t),
+      .replay_end_t(replay_end_t)
   ) u_accum (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .phase         (phase),
-      .row_valid     (row_valid),
-      .row_ready     (row_ready),
-      .row_data      (row_data),
-      .row_last      (row_last),
-      .row_pad       (row_pad),
-      .row_frame_err (row_frame_err),
-      .row_high      (row_high),
-      .row_entry_last(row_entry_last),
-      .packet_retire (packet_retire),
-      .dec_valid     (dec_valid),
-      .dec           (dec),
-      .slot_gen      (slot_gen),
-      .rmw_rd_valid  (rmw_rd_valid),
-      .rmw_rd_addr   (rmw_rd_addr),
-      .rmw_rd_data   (rmw_rd_data),
-      .rmw_rd_sbe    (rmw_rd_sbe),
-      .rmw_rd_ded    (rmw_rd_ded),
-      .rmw_wr_valid  (rmw_wr_valid),
-      .rmw_wr_addr   (rmw_wr_addr),
-      .rmw_wr_data   (rmw_wr_data),
-      .rmw_wr_poison (rmw_wr_poison),
-      .pend_valid    (pend_valid),
-      .pend          (pend),
-      .poison_valid  (dp_poison_valid),
-      .poison_ready  (dp_poison_ready),
-      .poison_ref    (dp_poison_ref),
-      .evt_valid     (evt_valid[EvAccum]),
-      .evt           (evt[EvAccum])
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .phase          (phase),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_data       (row_data),
+      .row_last       (row_last),
+      .row_pad        (row_pad),
+      .row_frame_err  (row_frame_err),
+      .row_high       (row_high),
+      .row_entry_last (row_entry_last),
+      .packet_retire  (packet_retire),
+      .dec_valid      (dec_valid),
+      .dec            (dec),
+      .slot_gen       (slot_gen),
+      .rmw_rd_valid   (rmw_rd_valid),
+      .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_data    (rmw_rd_data),
+      .rmw_rd_sbe     (rmw_rd_sbe),
+      .rmw_rd_ded     (rmw_rd_ded),
+      .rmw_wr_valid   (rmw_wr_valid),
+      .rmw_wr_addr    (rmw_wr_addr),
+      .rmw_wr_data    (rmw_wr_data),
+      .rmw_wr_poison  (rmw_wr_poison),
+      .pend_valid     (pend_valid),
+      .pend           (pend),
+      .poison_valid   (dp_poison_valid),
+      .poison_ready   (dp_poison_ready),
+      .poison_ref     (dp_poison_ref),
+      .evt_valid      (evt_valid[EvAccum]),
+      .evt            (evt[EvAccum]),
+      .rend_valid     (rend_valid),
+      .rend_ready     (rend_ready),
+      .rend           (rend),
+      .rep_rd_valid   (rep_rd_valid),
+      .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_data    (rep_rd_data),
+      .rep_rd_sbe     (rep_rd_sbe),
+      .rep_rd_ded     (rep_rd_ded),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held)
   );
 
   sbr_agg_buffer #(
@@ -577,6 +621,11 @@ module sbr_top
       .res_rd_data    (res_rd_data),
       .res_rd_sbe     (res_rd_sbe),
       .res_rd_ded     (res_rd_ded),
+      .rep_rd_valid   (rep_rd_valid),
+      .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_data    (rep_rd_data),
+      .rep_rd_sbe     (rep_rd_sbe),
+      .rep_rd_ded     (rep_rd_ded),
       .err_inject     (err_inject),
       .err_inject_used(err_inject_used)
   );
@@ -597,45 +646,47 @@ module sbr_top
       .beat_tag_t (beat_tag_t),
       .cnt_evt_t  (cnt_evt_t)
   ) u_result_builder (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .phase        (phase),
-      .slot_gen     (slot_gen),
-      .release_valid(release_valid),
-      .release_slot (release_slot),
-      .dec_valid    (dec_valid),
-      .dec          (dec),
-      .pend_valid   (pend_valid),
-      .pend         (pend),
-      .copy_valid   (copy_valid),
-      .copy_ready   (copy_ready),
-      .copy_in      (copy),
-      .copy_done    (copy_done),
-      .rd_valid     (res_rd_valid),
-      .rd_addr      (res_rd_addr),
-      .rd_data      (res_rd_data),
-      .rd_sbe       (res_rd_sbe),
-      .rd_ded       (res_rd_ded),
-      .res_backlog  (res_backlog),
-      .cpy_backlog  (cpy_backlog),
-      .grant_result (grant_result),
-      .grant_copy   (grant_copy),
-      .read_start   (read_start),
-      .out_valid    (pkt_valid),
-      .out_skip     (pkt_skip),
-      .out_ready    (pkt_ready),
-      .out_data     (pkt_data),
-      .out_keep     (pkt_keep),
-      .out_last     (pkt_last),
-      .out_user     (pkt_user),
-      .out_tag      (pkt_tag),
-      .poison_valid (bld_poison_valid),
-      .poison_ready (bld_poison_ready),
-      .poison_ref   (bld_poison_ref),
-      .notify_valid (bld_notify_valid),
-      .notify       (bld_notify),
-      .evt_valid    (evt_valid[EvBuilder]),
-      .evt          (evt[EvBuilder])
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .phase          (phase),
+      .slot_gen       (slot_gen),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .dec_valid      (dec_valid),
+      .dec            (dec),
+      .pend_valid     (pend_valid),
+      .pend           (pend),
+      .copy_valid     (copy_valid),
+      .copy_ready     (copy_ready),
+      .copy_in        (copy),
+      .copy_done      (copy_done),
+      .rd_valid       (res_rd_valid),
+      .rd_addr        (res_rd_addr),
+      .rd_data        (res_rd_data),
+      .rd_sbe         (res_rd_sbe),
+      .rd_ded         (res_rd_ded),
+      .res_backlog    (res_backlog),
+      .cpy_backlog    (cpy_backlog),
+      .grant_result   (grant_result),
+      .grant_copy     (grant_copy),
+      .read_start     (read_start),
+      .out_valid      (pkt_valid),
+      .out_skip       (pkt_skip),
+      .out_ready      (pkt_ready),
+      .out_data       (pkt_data),
+      .out_keep       (pkt_keep),
+      .out_last       (pkt_last),
+      .out_user       (pkt_user),
+      .out_tag        (pkt_tag),
+      .poison_valid   (bld_poison_valid),
+      .poison_ready   (bld_poison_ready),
+      .poison_ref     (bld_poison_ref),
+      .notify_valid   (bld_notify_valid),
+      .notify         (bld_notify),
+      .evt_valid      (evt_valid[EvBuilder]),
+      .evt            (evt[EvBuilder]),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held)
   );
 
   sbr_egress_sched #(
@@ -703,7 +754,9 @@ module sbr_top
       .rd_rsp_valid           (cnt_rd_rsp_valid),
       .rd_rsp_data            (cnt_rd_rsp_data),
       .ecc_corrected_pulse    (ecc_corrected_pulse),
-      .ecc_uncorrectable_pulse(ecc_uncorrectable_pulse)
+      .ecc_uncorrectable_pulse(ecc_uncorrectable_pulse),
+      .park_event             (park_event),
+      .replay_event           (replay_event)
   );
 
   sbr_event_queue #(
@@ -758,6 +811,7 @@ module sbr_top
       .grp_status_used        (grp_status_used),
       .grp_status_quota       (grp_status_quota),
       .grp_status_state       (grp_status_state),
+      .grp_status_child_order (grp_status_child_order),
       .ingress_enable         (ingress_enable),
       .wrr_weights            (wrr_weights),
       .err_inject             (err_inject),
