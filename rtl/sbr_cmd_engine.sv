@@ -110,6 +110,7 @@ module sbr_cmd_engine
     entry.cmd.cfg.children = words[Word1+16+:CHILDREN_W];
     entry.cmd.cfg.window_log2 = words[Word1+24+:WLOG_W];
     entry.cmd.cfg.is_root = words[Word1+27];
+    entry.cmd.cfg.child_order = words[Word1+28];
     entry.cmd.cfg.parent_port = words[Word2+:PORT_W];
     entry.cmd.cfg.up_child = words[Word2+8+:CHILD_W];
     entry.cmd.cfg.mcast_group = words[Word2+16+:MCG_W];

@@ -21,6 +21,7 @@ module sbr_cmd_engine_tb
     output logic [     EPOCH_W-1:0] op_epoch,
     output logic [  CHILDREN_W-1:0] op_children,
     output logic [      WLOG_W-1:0] op_window_log2,
+    output logic                    op_child_order,
     output logic [     QUOTA_W-1:0] op_quota,
     output logic                    op_walk,
     output logic [       POS_W-1:0] op_pos,
@@ -64,25 +65,25 @@ module sbr_cmd_engine_tb
   end
 
   sbr_cmd_engine u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .push_valid   (push_valid),
-      .push_ready   (push_ready),
-      .push_words   (push_words),
-      .cmd_free     (cmd_free),
-      .op_valid     (op_valid),
-      .op_ready     (op_ready),
-      .op           (op),
-      .cmd_rsp_valid(rsp_valid),
-      .cmd_rsp      (cmd_rsp),
-      .idle_valid   (idle_valid),
-      .idle_group   (idle_group),
-      .compl_valid  (compl_valid),
-      .compl_pop    (compl_pop),
-      .compl_head   (compl_head),
-      .compl_count  (compl_count),
-      .compl_pushed (compl_pushed),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .push_valid        (push_valid),
+      .push_ready        (push_ready),
+      .push_words        (push_words),
+      .cmd_free          (cmd_free),
+      .op_valid          (op_valid),
+      .op_ready          (op_ready),
+      .op                (op),
+      .cmd_rsp_valid     (rsp_valid),
+      .cmd_rsp           (cmd_rsp),
+      .idle_valid        (idle_valid),
+      .idle_group        (idle_group),
+      .compl_valid       (compl_valid),
+      .compl_pop         (compl_pop),
+      .compl_head        (compl_head),
+      .compl_count       (compl_count),
+      .compl_pushed      (compl_pushed),
       // No header traffic here, so every command passes its barrier at once
       .hdr_accepted_count('0),
       .hdr_taken_count   ('0)
@@ -95,6 +96,7 @@ module sbr_cmd_engine_tb
   assign op_epoch       = op.cmd.cfg.epoch;
   assign op_children    = op.cmd.cfg.children;
   assign op_window_log2 = op.cmd.cfg.window_log2;
+  assign op_child_order = op.cmd.cfg.child_order;
   assign op_quota       = op.cmd.quota;
   assign op_walk        = op.cmd.walk;
   assign op_pos         = op.cmd.pos;

@@ -42,7 +42,8 @@ GROUP_MASK = (1 << 16) - 1
 class Command:
     """One software command and the completion it must get."""
 
-    def __init__(self, opcode, group, tag, epoch=1, children=4, window_log2=1, quota=8):
+    def __init__(self, opcode, group, tag, epoch=1, children=4, window_log2=1, quota=8,
+                 child_order=0):
         self.opcode = opcode
         self.group = group
         self.tag = tag
@@ -50,13 +51,15 @@ class Command:
         self.children = children
         self.window_log2 = window_log2
         self.quota = quota
+        self.child_order = child_order
         self.status = None
         self.pushed_at = None
         self.done_at = None
 
     def words(self):
         word0 = self.opcode | (self.tag << 8) | (self.group << 16)
-        word1 = self.epoch | (self.children << 16) | (self.window_log2 << 24) | (1 << 27)
+        word1 = (self.epoch | (self.children << 16) | (self.window_log2 << 24) | (1 << 27) |
+                 (self.child_order << 28))
         word4 = self.quota << 16
         return word0 | (word1 << 32) | (word4 << 128)
 
@@ -253,6 +256,7 @@ class Bench:
         self.traffic = None
         self.errors = self.stage_a.errors
         self.max_compl_count = 0
+        self.config_checked = 0
 
     async def reset(self):
         dut = self.dut
@@ -313,8 +317,10 @@ class Bench:
                       epoch=int(dut.op_epoch.value), walk=int(dut.op_walk.value),
                       children=int(dut.op_children.value),
                       window_log2=int(dut.op_window_log2.value),
+                      child_order=int(dut.op_child_order.value),
                       pos=int(dut.op_pos.value), copy=int(dut.op_copy.value),
                       last=int(dut.op_last.value))
+            self.check_config(op)
             model.accept(cycle, op)
 
         # Responses and idle events
@@ -362,6 +368,21 @@ class Bench:
 
         await FallingEdge(dut.clk)
         self.cycle += 1
+
+    def check_config(self, op):
+        """A create or modify op carries the configuration of its command words."""
+        if op["kind"] != OK_CMD or op["cmd"] not in (CO_CREATE, CO_MODIFY):
+            return
+        key = (op["group"], op["tag"])
+        sources = [c for c in self.pushed if (c.group & GROUP_MASK, c.tag) == key]
+        if len(sources) != 1:
+            self.errors.append(f"op {op} matches {len(sources)} commands")
+            return
+        command = sources[0]
+        for field in ("epoch", "children", "window_log2", "child_order"):
+            if op[field] != getattr(command, field):
+                self.errors.append(f"op {op} {field} differs from {command}")
+        self.config_checked += 1
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -466,6 +487,34 @@ async def test_create_quota_and_errors(dut):
                                          ("cmd", CO_MODIFY), ("cmd", CO_CREATE)]
     assert bench.stage_a.epoch[3] == 5
     assert bench.pushed_pulses == len(bench.pushed)
+
+
+@cocotb.test()
+async def test_child_order_bit(dut):
+    bench = Bench(dut, seed=13)
+    await bench.reset()
+    ordered, plain = 2, 5
+    bench.push(Command(CMD_CREATE, ordered, tag=1, epoch=1, child_order=1))
+    bench.push(Command(CMD_CREATE, plain, tag=2, epoch=1, children=3, window_log2=1))
+    await bench.run_until(lambda: len(bench.completions) == 2)
+    bench.stage_a.allocate(ordered, 2)
+    # Only the bit changes, and only create and modify carry it
+    bench.push(Command(CMD_MODIFY, ordered, tag=3, epoch=2, child_order=0))
+    bench.push(Command(CMD_MODIFY, plain, tag=4, epoch=2, children=3, window_log2=1,
+                       child_order=1))
+    bench.push(Command(CMD_SET_QUOTA, plain, tag=5, quota=3, child_order=1))
+    bench.push(Command(CMD_MODIFY, plain, tag=6, epoch=3, children=3, window_log2=1))
+    await bench.run(100)
+    bench.stage_a.release(ordered)
+    bench.stage_a.release(ordered)
+    await bench.drain()
+    bench.match()
+    assert all(c.status == ST_OK for c in bench.pushed), bench.pushed
+    carried = [(op["group"], op["tag"], op["child_order"]) for _, op in bench.stage_a.ops
+               if op["kind"] == OK_CMD and op["cmd"] in (CO_CREATE, CO_MODIFY)]
+    assert sorted(carried) == [(ordered, 1, 1), (ordered, 3, 0), (plain, 2, 0), (plain, 4, 1),
+                               (plain, 6, 0)], carried
+    assert bench.config_checked == 5
 
 
 @cocotb.test()
@@ -756,7 +805,8 @@ async def test_random_mix(dut):
             opcode = rng.choice(opcodes)
             tags[group] += 1
             epochs[group] += rng.choice([0, 1, 1, 1])
-            bench.push(Command(opcode, group, tag=tags[group], epoch=epochs[group]))
+            bench.push(Command(opcode, group, tag=tags[group], epoch=epochs[group],
+                               child_order=rng.randint(0, 1)))
         await bench.run(rng.randint(50, 400))
     bench.pop_rate = 0.8
     await bench.drain(limit=100000)
@@ -764,6 +814,7 @@ async def test_random_mix(dut):
     bench.traffic = None
     bench.match()
     check_random(bench)
+    assert bench.config_checked > 20, bench.config_checked
 
 
 def check_random(bench):
@@ -846,7 +897,7 @@ def run_build(name):
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 12 and failed == 0
+    assert total == 13 and failed == 0
 
 
 def test_cmd_engine_default():
