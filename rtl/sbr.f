@@ -32,6 +32,7 @@ rtl/sbr_result_pick.sv
 rtl/sbr_packet_buffer.sv
 rtl/sbr_result_errors.sv
 rtl/sbr_result_pack.sv
+rtl/sbr_result_start.sv
 rtl/sbr_result_builder.sv
 rtl/sbr_egress_sched.sv
 rtl/sbr_counters.sv

@@ -94,13 +94,6 @@ module sbr_result_builder
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
   localparam int OpenW = 2;
 
-  // A read starts one cycle before its row 0 is read. Row 0 sits on bank 0,
-  // so builder bank A reads it at phase 2 and bank B at phase 1. The phase
-  // counter leaves reset at zero, which is the B start phase.
-  localparam logic [1:0] StartPhaseA = 2'd3 - RESULT_READ_BANK_A;
-  localparam logic [1:0] StartPhaseB = 2'd3 - RESULT_READ_BANK_B;
-  localparam int OffsetA = 0;
-  localparam int OffsetB = 1;
   localparam logic [1:0] HeldA = 2'b01;
   localparam logic [1:0] HeldB = 2'b10;
 
@@ -144,7 +137,10 @@ module sbr_result_builder
   logic      [    GEN_W-1:0] stored_gen;
   pkt_meta_t                 stored_meta;
   logic                      lookup_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The start checks the held copy's generation, and the rows use the rest
   copy_req_t                 copy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [CFG.SLOTS-1:0] result_held;
 
   sbr_result_pick #(
@@ -206,10 +202,9 @@ module sbr_result_builder
   logic                    issue_final;
   logic      [  OpenW-1:0] checks_open;
 
-  logic                    start_cycle;
-  logic                    port_free;
   logic                    room;
-  logic                    start_ok;
+  logic                    start_room;
+  logic                    port_free;
   logic                    go_copy;
   logic                    go_new;
   logic                    go;
@@ -218,93 +213,52 @@ module sbr_result_builder
   logic                    go_known;
   pkt_meta_t               go_meta;
 
-  // Start conditions are registered, so only the grants reach read_start.
-  // The replay reader raises its hold of offset A after phase 2 and of B
-  // after phase 1, so a hold seen a cycle before the start is still seen at
-  // the start. A hold that ends in that cycle costs the offset one turn.
-  logic                    start_a;
-  logic                    start_b;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_a <= (StartPhaseA == 2'd0);
-      start_b <= (StartPhaseB == 2'd0);
-    end else begin
-      start_a <= (phase == StartPhaseA - 1'b1) && !rep_offset_held[OffsetA];
-      start_b <= (phase == StartPhaseB - 1'b1) && !rep_offset_held[OffsetB];
-    end
-  end
-
-  assign start_cycle = start_a || start_b;
-
-  // Held copy
-  logic copy_held;
-  logic copy_live;
-  logic copy_take;
-  logic copy_in_gen_ok;
-  logic copy_gen_ok;
-  logic copy_stale;
-  logic copy_leave;
-
-  // The next queued copy is taken into a register when the hold is empty, so
-  // copy_ready, copy_done and cpy_backlog all leave from flops and no egress
-  // grant reaches the reliability unit. The queue frees the entry on
-  // copy_done, one cycle after the start or drop.
-  assign copy_ready = !copy_held;
-  assign copy_take = copy_valid && copy_ready;
-  assign copy_in_gen_ok = (copy_in.gen == slot_gen[copy_in.slot[SlotBits-1:0]]);
-  assign copy_gen_ok = (copy.gen == slot_gen[copy.slot[SlotBits-1:0]]);
-
-  // The generation check is registered, and a copy started in the cycle its
-  // slot is released is discarded after its read. The backlog stays set while
-  // the hold refills from a queue that has more entries, to avoid losing the
-  // copy turn in the gap.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_held   <= 1'b0;
-      copy_live   <= 1'b0;
-      copy        <= '0;
-      copy_done   <= 1'b0;
-      cpy_backlog <= 1'b0;
-    end else begin
-      copy_done   <= copy_leave;
-      cpy_backlog <= copy_valid || (copy_held && !copy_leave);
-      if (copy_take) begin
-        copy_held <= 1'b1;
-        copy_live <= copy_in_gen_ok;
-        copy      <= copy_in;
-      end else begin
-        copy_live <= copy_gen_ok;
-        if (copy_leave) begin
-          copy_held <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Egress grants at most one class, so the read order is the packet order
-  assign port_free = !rd_active || issue_final;
+  assign start_room = (buf_free != '0) && room;
+  assign port_free  = !rd_active || issue_final;
 
-  assign start_ok = start_cycle && (buf_free != '0) && port_free && room;
-  assign go_copy = start_ok && grant_copy && copy_held && copy_live;
-  assign go_new = start_ok && grant_result && cand_valid;
-  assign go = go_copy || go_new;
-
-  // A copy whose slot has moved on is dropped without a count
-  assign copy_stale = copy_held && !copy_live;
-  assign copy_leave = go_copy || copy_stale;
-  assign cand_take = go_new;
-  assign lookup_valid = go_copy;
-
-  // A class keeps its turn while the pick refills its candidate or a stale
-  // copy request is dropped, so the turn is not lost to a short gap.
-  assign res_backlog = cand_valid || any_pending;
-  assign read_start = go;
-
-  assign go_slot = grant_copy ? copy.slot : cand_slot;
-  assign go_gen = grant_copy ? copy.gen : cand_gen;
-  assign go_known = grant_copy || cand_meta_known;
-  assign go_meta = grant_copy ? copy.meta : cand_meta;
+  sbr_result_start #(
+      .CFG       (CFG),
+      .copy_req_t(copy_req_t),
+      .pkt_meta_t(pkt_meta_t)
+  ) u_start (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .slot_gen       (slot_gen),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .copy_valid     (copy_valid),
+      .copy_ready     (copy_ready),
+      .copy_in        (copy_in),
+      .copy_done      (copy_done),
+      .copy           (copy),
+      .any_pending    (any_pending),
+      .cand_valid     (cand_valid),
+      .cand_take      (cand_take),
+      .cand_slot      (cand_slot),
+      .cand_meta_known(cand_meta_known),
+      .cand_gen       (cand_gen),
+      .cand_meta      (cand_meta),
+      .lookup_valid   (lookup_valid),
+      .res_backlog    (res_backlog),
+      .cpy_backlog    (cpy_backlog),
+      .grant_result   (grant_result),
+      .grant_copy     (grant_copy),
+      .read_start     (read_start),
+      .buffer_room    (start_room),
+      .port_free      (port_free),
+      .read_end       (issue_final),
+      .go             (go),
+      .go_copy        (go_copy),
+      .go_new         (go_new),
+      .go_slot        (go_slot),
+      .go_gen         (go_gen),
+      .go_known       (go_known),
+      .go_meta        (go_meta)
+  );
 
   // ==========================================================================
   // Row issue
@@ -385,17 +339,6 @@ module sbr_result_builder
 
   assign rd_valid = rd_active;
   assign rd_addr  = '{slot: rd_slot, row: rd_row};
-
-  // Offset held from the start to the last row read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bld_offset_held <= '0;
-    end else if (go) begin
-      bld_offset_held <= start_b ? HeldB : HeldA;
-    end else if (issue_final) begin
-      bld_offset_held <= '0;
-    end
-  end
 
   always_comb begin
     issue_tag            = '0;
@@ -797,9 +740,6 @@ module sbr_result_builder
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> buf_free[free_index]);
 
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_result && grant_copy));
-
   a_checks_bound :
   assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(2));
 
@@ -813,22 +753,6 @@ module sbr_result_builder
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
 
-  a_copy_done_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> !copy_held);
-
-  a_copy_held_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_held |-> cpy_backlog);
-
-  // A registered check stays true until the slot's release arrives
-  a_copy_live_gen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      copy_held && copy_live && !(release_valid && (release_slot == copy.slot)) |->
-      copy_gen_ok);
-
-  a_start_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_cycle |-> (phase == StartPhaseA) || (phase == StartPhaseB));
-
   // Offsets of the reads
   logic [1:0] read_offset;
 
@@ -840,31 +764,6 @@ module sbr_result_builder
   a_offset_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid |-> (read_offset & rep_offset_held) == '0);
-
-  a_offset_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(bld_offset_held) <= 1);
-
-  // Replay holds rise two cycles after the builder's start on that offset
-  logic [1:0] replay_claims;
-  logic [1:0] replay_held_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_held_last <= '0;
-    end else begin
-      replay_held_last <= rep_offset_held;
-    end
-  end
-
-  assign replay_claims = rep_offset_held & ~replay_held_last;
-
-  a_replay_claim_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_claims[OffsetA] |-> phase == StartPhaseA + 2'd2);
-
-  a_replay_claim_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_claims[OffsetB] |-> phase == StartPhaseB + 2'd2);
 
   a_new_result_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
