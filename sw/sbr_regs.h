@@ -49,6 +49,8 @@
 #define SBR_NOTIFY_DROPS           0x190u
 #define SBR_PACKETS_IN             0x194u
 #define SBR_PACKETS_OUT            0x198u
+#define SBR_PARKS                  0x19Cu
+#define SBR_REPLAYS                0x1A0u
 
 #define SBR_REG_WINDOW_BYTES       0x1000u
 #define SBR_ID_VALUE               0x53425231u
@@ -111,6 +113,7 @@
 #define SBR_CMD1_WINDOW_LOG2_SHIFT    24
 #define SBR_CMD1_WINDOW_LOG2_MASK     0x07000000u
 #define SBR_CMD1_IS_ROOT              0x08000000u
+#define SBR_CMD1_CHILD_ORDER          0x10000000u
 
 /* CMD2 */
 #define SBR_CMD2_PARENT_PORT_SHIFT    0
@@ -179,6 +182,7 @@
 #define SBR_GRP_STATUS_USED_MASK      0x000007FFu
 #define SBR_GRP_STATUS_STATE_SHIFT    12u
 #define SBR_GRP_STATUS_STATE_MASK     0x00003000u
+#define SBR_GRP_STATUS_CHILD_ORDER    0x00004000u
 #define SBR_GRP_STATUS_QUOTA_SHIFT    16u
 #define SBR_GRP_STATUS_QUOTA_MASK     0x07FF0000u
 #define SBR_GROUP_STATE_FREE          0u
