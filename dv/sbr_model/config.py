@@ -90,3 +90,5 @@ class Timing:
     expiry_extra: int = 32
     # copy or notification request to its entry leaving the bounded queue
     queue_window: int = 48
+    # each replay of a chain, from the fold that starts it to its parking release
+    replay_window: int = 128

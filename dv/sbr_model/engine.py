@@ -88,10 +88,29 @@ class Slot:
     touches: list = field(default_factory=list)
     # corrupted words of row 0: lane -> uncorrectable
     corrupt: dict = field(default_factory=dict)
+    # child-order chunk: lowest child not yet folded, parked contributions by child, and
+    # the cycle by which each replay made so far has surely been accepted
+    ordered: bool = False
+    cursor: int = 0
+    parks: dict = field(default_factory=dict)
+    replay_due: list = field(default_factory=list)
 
     @property
     def mask(self):
         return self.cfg.mask
+
+
+@dataclass(eq=False)
+class Park:
+    """One contribution held in a parking slot, widened to FP32."""
+    child: int
+    words: list
+    corrupt: dict = field(default_factory=dict)
+
+
+def ordered_sum(opcode, dtype):
+    """A chunk that a child-order group folds in child order."""
+    return opcode == arith.OP_SUM and dtype != arith.DT_INT32
 
 
 @dataclass(eq=False)
@@ -246,6 +265,10 @@ class Engine:
         self.commands = deque()
         self.contexts = 0
         self.park_count = 0
+        # parking slots held by parked contributions
+        self.parking = 0
+        # a child-order group has been configured since reset
+        self.child_order_seen = False
         self.completions = {}
         self.inject = None
         self.packet_end = now
@@ -262,12 +285,13 @@ class Engine:
     # -------------------------------------------------------------- registers
 
     def free_slots(self):
-        return self.config.slots - len(self.owned)
+        return self.config.slots - len(self.owned) - self.parking
 
     def group_status(self, number):
         group = self.groups[number]
+        order = group.cfg is not None and group.cfg.child_order
         return (group.used & 0x7FF) | (GROUP_STATE_CODES[group.state] << 12) | \
-            ((group.quota & 0x7FF) << 16)
+            (regs.GRP_STATUS_CHILD_ORDER if order else 0) | ((group.quota & 0x7FF) << 16)
 
     # ------------------------------------------------------------- accounting
 
@@ -458,9 +482,11 @@ class Engine:
                 self.now = self.release_at = max(self.now, high)
                 self._expire(slot)
         self.now = self.release_at = now
-        while (self.recent_releases
-               and now - self.recent_releases[0] > self.timing.quarantine_window):
-            self.recent_releases.popleft()
+        # parking releases are entered at the latest cycle they can execute, so the
+        # queue is not in order
+        self.recent_releases = deque(
+            when for when in self.recent_releases
+            if now - when <= self.timing.quarantine_window)
 
     def _arm(self, slot, ticks):
         if ticks == 0:
@@ -534,6 +560,7 @@ class Engine:
         self.recent_releases.append(self.now)
         group.releases.append(self.release_at)
         group.used -= 1
+        self._drain_parks(slot)
         entry = group.map[slot.pos][slot.copy]
         if entry.state == OWNED and entry.slot is slot:
             group.map[slot.pos][slot.copy] = MapCopy(RELEASED, None, slot.lap, mark,
@@ -719,6 +746,9 @@ class Engine:
         behind = own.poisoned
         if (own.state == RELEASED and behind is not None and distance == 0
                 and behind.seq == h.seq and self.now - own.since < self.timing.poison_window):
+            if behind.ordered:
+                raise Ambiguous(f"g{group.number} s{h.seq}: header behind the poison op of "
+                                "a child-order chunk")
             if dry:
                 raise Ambiguous(f"g{group.number} s{h.seq}: header behind a poison op in the "
                                 "flip window")
@@ -743,7 +773,7 @@ class Engine:
         elif h.result:
             reason = regs.RESULT_UNEXPECTED
         elif own.state == UNUSED or (own.state == RELEASED and 1 <= distance < 8):
-            reason = self._allocation_check(group)
+            reason = self._allocation_check(group, 2 if self._opens_park(group, h) else 1)
             allocate = reason == 0
         elif own.state == OWNED and distance < 8:
             reason = regs.NO_SLOT
@@ -785,23 +815,28 @@ class Engine:
         age = (newest - seq) & SEQ_MASK
         return 2 * group.cfg.window <= age < SEQ_HALF
 
-    def _allocation_check(self, group):
-        if group.state == G_DRAINING:
+    def _allocation_check(self, group, need=1, park=False):
+        """Room for `need` new slots; a park into an existing chunk ignores DRAINING."""
+        if group.state == G_DRAINING and not park:
             return regs.DRAINING
-        if group.used >= group.quota:
+        if group.used + need > group.quota:
             return regs.NO_SLOT
-        while group.releases and self.now - group.releases[0] >= self.timing.release_window:
-            group.releases.popleft()
-        if group.used + len(group.releases) >= group.quota:
+        group.releases = deque(when for when in group.releases
+                               if self.now - when < self.timing.release_window)
+        if group.used + len(group.releases) + need > group.quota:
             raise Ambiguous(f"g{group.number}: quota reached unless a release just before "
                             "this header has executed")
         free = self.free_slots()
-        if free == 0:
+        if free < need:
             return regs.NO_SLOT
-        if free <= len(self.recent_releases):
+        if free < need + len(self.recent_releases):
             raise Ambiguous(f"g{group.number}: pool nearly empty while released slots "
                             "are still in quarantine")
         return 0
+
+    def _opens_park(self, group, h):
+        return (group.cfg.child_order and ordered_sum(h.opcode, h.dtype) and not h.result
+                and h.child != 0)
 
     def _late_notify(self, h, port, mark):
         header = Header(version=HDR_VERSION, opcode=h.opcode, dtype=h.dtype, notify=1,
@@ -847,16 +882,31 @@ class Engine:
 
     def _first(self, slot, packet):
         h = packet.header
+        if slot.cfg.child_order and ordered_sum(h.opcode, h.dtype):
+            slot.ordered = True
+            if h.child != 0:
+                if self._framing_bad(packet):
+                    raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error on a park")
+                slot.bitmap = 1 << h.child
+                self._park_contribution(slot, packet)
+                return Outcome(0, slot=slot)
+            slot.cursor = 1
         slot.bitmap = 1 << h.child
         slot.order = [h.child]
         slot.words = arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload))
         self._write_rows(slot)
+        if slot.ordered:
+            return self._after_fold(slot, packet)
         return self._after_write(slot, packet)
 
     def _track(self, slot, packet):
         h = packet.header
         self._touch(slot)
         outcome, action = self._slot_decision(slot, packet)
+        if slot.ordered and action == "accumulate" and h.child != slot.cursor:
+            reason = self._allocation_check(self.groups[slot.group], park=True)
+            if reason:
+                outcome, action = Outcome(reason, slot=slot), None
         self._count_header(h, {outcome.reason})
         if slot.state == S_COMPLETING and not h.result:
             slot.touches.append((self.now, h.child, packet.src_port, h.retransmit))
@@ -882,6 +932,8 @@ class Engine:
             slot.deadline = None
             slot.state = S_COMPLETING
             return self._after_write(slot, packet, complete=True)
+        elif action == "accumulate" and slot.ordered:
+            return self._ordered(slot, packet, outcome)
         elif action == "accumulate":
             incoming = arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload))
             slot.bitmap |= 1 << h.child
@@ -900,6 +952,142 @@ class Engine:
             self._write_rows(slot)
             return self._after_write(slot, packet)
         return outcome
+
+    # ---------------------------------------------------------- child order
+
+    def _take_inject(self):
+        """The armed ERR_INJECT word meets a row write: (lane, uncorrectable) or None."""
+        armed, self.inject = self.inject, None
+        if armed is None or armed == "used":
+            return None
+        return armed
+
+    def _park_contribution(self, slot, packet):
+        h = packet.header
+        group = self.groups[slot.group]
+        park = Park(h.child, arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload)))
+        corrupt = self._take_inject()
+        if corrupt is not None:
+            park.corrupt[corrupt[0]] = corrupt[1]
+        slot.parks[h.child] = park
+        self.parking += 1
+        group.used += 1
+        self._count("parks")
+
+    def _ordered(self, slot, packet, outcome):
+        """Accepted contribution to a child-order chunk in ACCUM: park or fold."""
+        h = packet.header
+        slot.bitmap |= 1 << h.child
+        if h.child != slot.cursor:
+            if self._framing_bad(packet):
+                raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error on a park")
+            self._park_contribution(slot, packet)
+            return outcome
+
+        incoming = arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload))
+        slot.order.append(h.child)
+        if h.child == 0:
+            # fold of child 0 into a chunk opened by a park overwrites the rows
+            slot.words = incoming
+        else:
+            if self._ecc_read(slot, builder=False):
+                self._write_rows(slot)
+                self._poison_ordered(slot, h.child + 1)
+                return outcome
+            slot.words = [arith.combine(slot.opcode, slot.dtype, w, e)
+                          for w, e in zip(slot.words, incoming)]
+        self._write_rows(slot)
+        slot.cursor = h.child + 1
+        return self._after_fold(slot, packet)
+
+    def _after_fold(self, slot, packet):
+        if self._framing_bad(packet):
+            if slot.cursor in slot.parks:
+                raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error on a fold that "
+                                "starts a replay")
+        elif not self._replay(slot):
+            return Outcome(0, slot=slot)
+        return self._after_write(slot, packet, complete=slot.cursor == slot.cfg.children)
+
+    def _replay(self, slot):
+        """Replays of the parked children next to the cursor; False if one poisoned it."""
+        group = self.groups[slot.group]
+        step = 0
+        while slot.cursor < slot.cfg.children and slot.cursor in slot.parks:
+            if slot.corrupt:
+                raise Ambiguous(f"g{slot.group} s{slot.seq}: corrupted chunk row read by a "
+                                "replay that may take its operand from the adder")
+            park = slot.parks.pop(slot.cursor)
+            step += 1
+            due = self.now + step * self.timing.replay_window
+            slot.replay_due.append(due)
+            self._count("replays")
+            self.parking -= 1
+            group.used -= 1
+            group.releases.append(due)
+            self.recent_releases.append(due)
+
+            bad = False
+            for two in park.corrupt.values():
+                if two:
+                    self._count("ecc_uncorrectable")
+                    self._event(regs.EV_ECC_UNCORRECTABLE, slot.group, slot.seq)
+                    bad = True
+                else:
+                    self._count("ecc_corrected")
+                    self._event(regs.EV_ECC_CORRECTED, slot.group, slot.seq)
+            if bad:
+                self._write_rows(slot)
+                self._poison_ordered(slot, park.child + 1)
+                return False
+
+            slot.words = [arith.combine(slot.opcode, slot.dtype, w, p)
+                          for w, p in zip(slot.words, park.words)]
+            slot.order.append(park.child)
+            slot.cursor += 1
+            self._write_rows(slot)
+        return True
+
+    def _poison_ordered(self, slot, following):
+        """Poisoned fold or replay, then the chunk's abort.
+
+        Replays already asked for may still be accepted before the abort, and each may
+        read the poison code written back to the chunk's rows or be discarded at issue.
+        """
+        child = following
+        while child in slot.parks:
+            self._count("replays", certain=False)
+            lanes = [True] + list(slot.parks[child].corrupt.values())
+            for two in lanes:
+                self._count("ecc_uncorrectable" if two else "ecc_corrected", certain=False)
+                self._count(("group", slot.group, "errors"), certain=False)
+                code = regs.EV_ECC_UNCORRECTABLE if two else regs.EV_ECC_CORRECTED
+                self._record((code, slot.group, slot.seq), certain=False)
+            child += 1
+        # every replay before the poisoned read has run
+        slot.replay_due = []
+        self.release_at = self.packet_end
+        self._abort_chunk(slot, regs.NT_POISON, regs.EV_POISON_ABORT)
+        released = self.groups[slot.group].map[slot.pos][slot.copy]
+        if released.state == RELEASED:
+            released.poisoned = slot
+
+    def _drain_parks(self, slot):
+        """Chunk release: replays not surely accepted, and the parked entries drained."""
+        for due in slot.replay_due:
+            if due > self.now:
+                self.counters.low["replays"] -= 1
+        slot.replay_due = []
+        if not slot.parks:
+            return
+        group = self.groups[slot.group]
+        for index in range(len(slot.parks)):
+            when = self.release_at + index + 1
+            group.releases.append(when)
+            self.recent_releases.append(when)
+        self.parking -= len(slot.parks)
+        group.used -= len(slot.parks)
+        slot.parks.clear()
 
     def _behind_poison(self, slot, packet):
         """Header of a chunk whose poison op may still be behind it.
@@ -945,7 +1133,9 @@ class Engine:
             self.release_at = self.packet_end
             self._abort_chunk(slot, regs.NT_FRAMING, regs.EV_FRAMING)
             return Outcome(0, slot=slot)
-        if complete or slot.bitmap == slot.mask:
+        if complete or (not slot.ordered and slot.bitmap == slot.mask):
+            if slot.ordered and not slot.downward and slot.order != list(range(slot.cfg.children)):
+                raise ModelError(f"g{slot.group} s{slot.seq}: folded children {slot.order}")
             if not slot.downward and sorted(slot.order) != list(range(slot.cfg.children)):
                 raise ModelError(f"g{slot.group} s{slot.seq}: completed with children "
                                  f"{slot.order}")
@@ -1125,6 +1315,8 @@ class Engine:
     def _start(self, group, pending):
         command = pending.command
         cfg = command.config
+        if cfg.child_order and command.opcode in (regs.CMD_CREATE, regs.CMD_MODIFY):
+            self.child_order_seen = True
         opcode = command.opcode
         if opcode == regs.CMD_CREATE:
             if group.state != G_FREE:

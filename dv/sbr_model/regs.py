@@ -47,6 +47,8 @@ COPY_DROPS = 0x18C
 NOTIFY_DROPS = 0x190
 PACKETS_IN = 0x194
 PACKETS_OUT = 0x198
+PARKS = 0x19C
+REPLAYS = 0x1A0
 
 def drop_count(reason):
     return DROP_COUNT_BASE + 4 * reason
@@ -64,6 +66,8 @@ def event_destination(mcast, dest):
     """EVENT2 of a NOTIFY_DROPPED record."""
     return (EVENT2_MCAST if mcast else 0) | (dest & 0xFFFF)
 
+
+GRP_STATUS_CHILD_ORDER = 1 << 14
 
 STATUS_INIT_DONE = 1 << 0
 STATUS_CMD_FULL = 1 << 1
@@ -165,6 +169,7 @@ class GroupConfig:
     wait_timeout: int = 0xFFFF
     resend_interval: int = 0
     quota: int = 0
+    child_order: int = 0
 
     @property
     def window(self):
@@ -187,7 +192,7 @@ class Command:
         return [
             (self.opcode & 0xF) | ((self.tag & 0xFF) << 8) | ((self.group & 0xFFFF) << 16),
             (c.epoch & 0xFFFF) | ((c.children & 0x7F) << 16) | ((c.window_log2 & 0x7) << 24)
-            | ((c.is_root & 1) << 27),
+            | ((c.is_root & 1) << 27) | ((c.child_order & 1) << 28),
             (c.parent_port & 0xFF) | ((c.up_child & 0x3F) << 8) | ((c.mcast_group & 0xFFFF) << 16),
             (c.acc_timeout & 0xFFFF) | ((c.wait_timeout & 0xFFFF) << 16),
             (c.resend_interval & 0xFFFF) | ((c.quota & 0x7FF) << 16),
@@ -198,7 +203,7 @@ class Command:
         w0, w1, w2, w3, w4 = words
         config = GroupConfig(
             epoch=w1 & 0xFFFF, children=(w1 >> 16) & 0x7F, window_log2=(w1 >> 24) & 0x7,
-            is_root=(w1 >> 27) & 1, parent_port=w2 & 0xFF, up_child=(w2 >> 8) & 0x3F,
+            is_root=(w1 >> 27) & 1, child_order=(w1 >> 28) & 1, parent_port=w2 & 0xFF, up_child=(w2 >> 8) & 0x3F,
             mcast_group=(w2 >> 16) & 0xFFFF, acc_timeout=w3 & 0xFFFF,
             wait_timeout=(w3 >> 16) & 0xFFFF, resend_interval=w4 & 0xFFFF,
             quota=(w4 >> 16) & 0x7FF)

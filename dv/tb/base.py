@@ -348,6 +348,9 @@ class SbrTest(uvm_test):
                                    ("PACKETS_IN", regs.PACKETS_IN, "packets_in"),
                                    ("PACKETS_OUT", regs.PACKETS_OUT, "packets_out")):
             compare(name, await self.csr.read32(address), key)
+        if model.child_order_seen:
+            compare("PARKS", await self.csr.read32(regs.PARKS), "parks")
+            compare("REPLAYS", await self.csr.read32(regs.REPLAYS), "replays")
         groups = sorted({key[1] for key in model.counters.high
                          if isinstance(key, tuple) and key[0] == "group"})
         for group in groups:
