@@ -78,6 +78,11 @@ FP8 = {
     "test_fp8": None,
 }
 
+# Child-order groups in full at the default build
+CHILD_ORDER = {
+    "test_child_order": None,
+}
+
 
 def merge(*plans):
     """Union of test plans; None stands for every test of the module."""
@@ -93,7 +98,7 @@ def merge(*plans):
 
 # The small build runs every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8)
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)

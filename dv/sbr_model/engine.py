@@ -1046,6 +1046,9 @@ class Engine:
             slot.order.append(park.child)
             slot.cursor += 1
             self._write_rows(slot)
+        if step and slot.deadline is not None and slot.deadline[0] <= slot.replay_due[-1]:
+            raise Ambiguous(f"g{slot.group} s{slot.seq}: replays may still run when the "
+                            "chunk's deadline passes")
         return True
 
     def _poison_ordered(self, slot, following):

@@ -400,3 +400,13 @@ def test_random_orders_with_duplicates_over_many_chunks():
         assert packet.payload == fold_in_child_order(arith.DT_BF16, payloads)
         bench.step(1000)
     assert bench.engine.groups[5].used <= 8
+
+
+def test_replays_running_into_the_deadline_are_ambiguous():
+    p = bf16_payload([1.0])
+    bench = order_bench(acc_timeout=2)
+    for child in (3, 2, 1):
+        bench.send(5, 0, child, p)
+    bench.step(200)
+    with pytest.raises(Ambiguous):
+        bench.send(5, 0, 0, p)
