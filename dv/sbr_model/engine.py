@@ -1083,9 +1083,10 @@ class Engine:
         slot.replay_due = []
         if not slot.parks:
             return
+        # the drainer starts once the release op reaches the chunk, then frees one a cycle
         group = self.groups[slot.group]
         for index in range(len(slot.parks)):
-            when = self.release_at + index + 1
+            when = self.release_at + self.timing.command_window + index + 1
             group.releases.append(when)
             self.recent_releases.append(when)
         self.parking -= len(slot.parks)

@@ -581,9 +581,11 @@ class ParkThenReplay(OrderTest):
         rng = np.random.default_rng(141 + SEED)
         row_bytes = {FP32: self.config.beat_bytes, BF16: self.config.beat_bytes,
                      E4M3: self.config.lanes}
-        await self.create_ordered(1, children=2, window_log2=3, quota=32)
-        await self.create_ordered(2, children=children, window_log2=3, quota=16 * children)
+        await self.create_ordered(1, children=2, window_log2=2, quota=16)
+        await self.create_ordered(2, children=children, window_log2=2, quota=8 * children)
         expected = {}
+        # Waves of one window each keep the replays that may still hold parking slots
+        # few enough for the small pool.
         for seq in range(16):
             dtype = (FP32, BF16, E4M3)[seq % 3]
             length = row_bytes[dtype] if seq % 2 else row_bytes[dtype] // 2
@@ -593,7 +595,8 @@ class ParkThenReplay(OrderTest):
             self.send_order(2, seq, reversed(range(children)), wide, dtype)
             expected[1, seq] = reference(SUM, dtype, pair)
             expected[2, seq] = reference(SUM, dtype, wide)
-        await self.drained(300)
+            if seq % 4 == 3:
+                await self.drained(600)
         await self.settle()
         for (group, seq), expect in expected.items():
             self.expect_payload(self.one(group, seq, "down"), expect, "one-row replay")
