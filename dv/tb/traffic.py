@@ -329,3 +329,129 @@ class Traffic(uvm_subscriber):
         else:
             self.copies.append(packet)
             job.on_result(packet, [h.child])
+
+
+# ----------------------------------------------------------------------------
+# Child order
+# ----------------------------------------------------------------------------
+
+ORDER_NUMPY = {arith.DT_FP32: (np.float32, np.uint32, 0x7FC00000),
+               arith.DT_BF16: (ml_dtypes.bfloat16, np.uint16, 0x7FC0),
+               arith.DT_FP16: (np.float16, np.uint16, 0x7E00)}
+
+
+def spread_payload(rng, dtype, length):
+    """Small values with an occasional large one of either sign.
+
+    Two large values of opposite sign cancel, and the small values added before them are
+    rounded away, so the sum of a chunk depends on the order of its contributions.
+    """
+    count = length // arith.ELEMENT_BYTES[dtype]
+    large = 2.0 ** (10 if dtype == arith.DT_FP16 else 18)
+    values = rng.standard_normal(count) * np.exp2(rng.integers(-4, 3, size=count))
+    picks = rng.random(count) < 0.125
+    values[picks] = large * rng.choice([-1.0, 1.0], size=int(picks.sum()))
+    element, _code, _nan = ORDER_NUMPY[dtype]
+    with np.errstate(all="ignore"):
+        return values.astype(np.float32).astype(element).tobytes()
+
+
+def ordered_sum(dtype, payloads):
+    """Result bytes of an FP sum in the order given, from NumPy and ml-dtypes.
+
+    The inputs widen to FP32 exactly, every add rounds in FP32, and the result narrows
+    with round to nearest even, every NaN sent as the canonical code.
+    """
+    element, code, nan = ORDER_NUMPY[dtype]
+    values = [np.frombuffer(p, dtype=code).view(element).astype(np.float32) for p in payloads]
+    total = values[0].copy()
+    with np.errstate(all="ignore"):
+        for incoming in values[1:]:
+            total = (total + incoming).astype(np.float32)
+        codes = total.astype(element).view(code).copy()
+    codes[np.isnan(codes.view(element).astype(np.float32))] = nan
+    return codes.tobytes()
+
+
+def order_matters(dtype, payloads):
+    """Elements whose sum in reverse order differs from the sum in child order."""
+    size = arith.ELEMENT_BYTES[dtype]
+    forward = ordered_sum(dtype, payloads)
+    backward = ordered_sum(dtype, payloads[::-1])
+    return sum(1 for i in range(0, len(forward), size)
+               if forward[i:i + size] != backward[i:i + size])
+
+
+def send_order(children, order, rng):
+    """Child indices in the order that their contributions to one chunk are sent."""
+    indices = list(range(children))
+    if order == "reverse":
+        indices.reverse()
+    elif order == "random":
+        rng.shuffle(indices)
+    elif order != "child":
+        raise ValueError(f"unknown order {order}")
+    return indices
+
+
+class OrderedJob(Job):
+    """Workers of a child-order group that send each chunk's contributions in one order.
+
+    Every child receives a downward result at once, so the children's next contributions
+    are queued together and reach s_axis in the order chosen here.
+    """
+
+    def __init__(self, traffic, group, cfg, chunks, order="child", **kwargs):
+        super().__init__(traffic, group, cfg, chunks, **kwargs)
+        self.order = order
+
+    def payload(self, seq, child):
+        key = (seq, child)
+        if key not in self.payloads:
+            self.payloads[key] = spread_payload(self.data_rng, self.dtype, self.length)
+        return self.payloads[key]
+
+    def start(self):
+        for seq in range(self.first_seq, self.first_seq + min(self.window, self.chunks)):
+            for child in send_order(self.children, self.order, self.rng):
+                self._send(seq, child)
+
+    def on_result(self, packet, children):
+        if packet.mcast and not packet.header.notify:
+            children = send_order(self.children, self.order, self.rng)
+        super().on_result(packet, children)
+
+    def order_problems(self):
+        """Results that are not the child-order sum of one contribution per child."""
+        problems = []
+        for seq, payload in sorted(self.results.items()):
+            want = ordered_sum(self.dtype, [self.payload(seq, c) for c in range(self.children)])
+            if payload != want:
+                problems.append(f"g{self.group} s{seq}: result is not the child-order sum")
+        return problems
+
+
+class ChunkLatency(uvm_subscriber):
+    """Last beat of the last contribution of a chunk to the first beat of its new result.
+
+    Both ends are taken as the scoreboard takes them, so the figures compare with those
+    of the full-rate tests.
+    """
+
+    def build_phase(self):
+        self.ends = {}
+        self.latencies = []
+
+    def write(self, item):
+        if item[0] == "ingress":
+            h = item[2].header
+            if not h.result and not h.notify:
+                self.ends[(h.group, h.seq)] = item[3]
+        elif item[0] == "egress":
+            packet = item[2]
+            h = packet.header
+            if h.notify or h.retransmit:
+                return
+            end = self.ends.pop((h.group, h.seq), None)
+            if end is not None:
+                self.latencies.append((packet.note["start"] - end, h.group, h.seq))

@@ -9,12 +9,16 @@ import pyuvm
 from sbr_model import arith, regs
 from tb.base import SbrTest
 from tb.bench import TestFailure, cycle_now
-from tb.traffic import Job
+from tb.traffic import ChunkLatency, Job, OrderedJob, order_matters
 
 ACCEPT_TARGET = 0.97
 LATENCY_TARGET = 48
 CHURN_TARGET = 0.98
 CHUNKS = int(os.environ.get("SBR_TRAFFIC_CHUNKS", "9"))
+
+# In reverse child order 15 of 16 contributions are parked and replayed, so the datapath
+# spends 31 x 8 cycles on the 16 x 9 stream beats of a chunk.
+REVERSE_BOUND = (16 * 9) / (31 * 8)
 
 
 class Traffic(SbrTest):
@@ -248,3 +252,161 @@ class ReconfigChurn(Traffic):
             if status != regs.ST_OK:
                 raise TestFailure(f"final command g{command.group} completed with {status}")
         self.report("commands", count)
+
+
+# ----------------------------------------------------------------------------
+# Child-order groups
+# ----------------------------------------------------------------------------
+
+class ChildOrderRun(Traffic):
+    """Child-order groups at full rate, each chunk's contributions sent in one order."""
+
+    timeout_cycles = 400_000
+    order = "child"
+    chunks = CHUNKS
+
+    def build_phase(self):
+        super().build_phase()
+        self.chunk_latency = ChunkLatency("chunk_latency", self)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.ingress.ap.connect(self.chunk_latency.analysis_export)
+        self.env.egress.ap.connect(self.chunk_latency.analysis_export)
+
+    def shape(self):
+        """Groups, children, window log2 and quota of the run."""
+        cfg = self.config
+        children = min(16, cfg.max_children)
+        if self.order == "child":
+            groups = min(64, cfg.groups)
+            return groups, children, 2, cfg.slots // groups
+        # At window 1 a chunk holds its own slot and up to children - 1 parking slots,
+        # and the chunk before it stays in HOLD until the last child's receipt.
+        quota = children + 1
+        return min(64, cfg.groups, cfg.slots // quota), children, 0, quota
+
+    async def body(self):
+        groups, children, window_log2, quota = self.shape()
+        self.report("groups", groups)
+        self.report("window", 1 << window_log2)
+        self.report("quota", quota)
+        jobs = []
+        for group in range(groups):
+            cfg = await self.create(group, children=children, window_log2=window_log2,
+                                    quota=quota, child_order=1)
+            jobs.append(self.traffic.add(OrderedJob(self.traffic, group, cfg, self.chunks,
+                                                    order=self.order, seed=800 + group,
+                                                    length=1024)))
+        for job in jobs:
+            job.start()
+
+        # measure once the window is open everywhere, up to the last chunks
+        await self.cycles(2000)
+        ingress = self.env.ingress
+        ingress.recording = True
+        first_packet, first_cycle = ingress.accepted, cycle_now()
+        total = groups * children * self.chunks
+        while ingress.accepted < total * 0.85:
+            await self.cycles(500)
+        ingress.recording = False
+        offered, taken = ingress.samples
+        acceptance = taken / max(offered, 1)
+        self.report("ingress acceptance", round(acceptance, 4))
+        self.report("cycles measured", cycle_now() - first_cycle)
+        self.report("cycles with tvalid high", offered)
+        self.report("packets measured", ingress.accepted - first_packet)
+        for job in jobs:
+            while not job.done.is_set():
+                await self.cycles(200)
+        await self.settle()
+
+        problems = self.rate_problems(acceptance)
+        worst = self.latency_figures()
+        if self.order == "child" and self.config.stream_bits == 1024 and \
+                worst > LATENCY_TARGET:
+            problems.append(f"latency {worst} cycles above {LATENCY_TARGET}")
+        drops = sum([await self.csr.read32(regs.drop_count(r)) for r in range(1, 19)])
+        self.report("drops", drops)
+        if drops:
+            problems.append(f"{drops} drops in a run that should have none")
+        results = len(self.seen(kind="down"))
+        self.report("results matched with the model", results)
+        if results != groups * self.chunks:
+            problems.append(f"{results} results for {groups * self.chunks} chunks")
+        for job in jobs:
+            problems += job.order_problems()
+        sample = jobs[0]
+        depends = order_matters(sample.dtype, [sample.payload(0, c) for c in range(children)])
+        self.report("elements of chunk 0 whose sum depends on the order", depends)
+        if not depends:
+            problems.append("the payloads give the same sum in any order")
+        problems += await self.park_problems(groups * self.chunks * (children - 1))
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+    def latency_figures(self):
+        latencies = [latency for latency, _g, _s in self.chunk_latency.latencies]
+        if not latencies:
+            raise TestFailure("no latency measured")
+        label = f"{self.order} order"
+        worst = max(latencies)
+        self.report(f"{label} worst latency (cycles)", worst)
+        self.report(f"{label} mean latency (cycles)", round(sum(latencies) / len(latencies), 1))
+        self.report(f"{label} chunks timed", len(latencies))
+        return worst
+
+    def rate_problems(self, acceptance):
+        # The targets are set at the default width; at 512 bits the figures are reported.
+        if self.order == "child" and self.config.stream_bits == 1024 and \
+                acceptance < ACCEPT_TARGET:
+            return [f"ingress acceptance {acceptance:.4f} below {ACCEPT_TARGET}"]
+        return []
+
+    async def park_problems(self, most):
+        """PARKS and REPLAYS against the contributions that arrived ahead of their turn."""
+        parks = await self.csr.read32(regs.PARKS)
+        replays = await self.csr.read32(regs.REPLAYS)
+        self.report("parks", parks)
+        self.report("replays", replays)
+        problems = []
+        if replays != parks:
+            problems.append(f"REPLAYS {replays}, PARKS {parks}: every park is replayed once")
+        want = {"child": 0, "reverse": most}.get(self.order)
+        if want is not None and parks != want:
+            problems.append(f"PARKS {parks}, expected {want}")
+        return problems
+
+
+@pyuvm.test()
+class ChildOrderRate(ChildOrderRun):
+    """Child-order groups sent in child order: the normal-mode rate and latency targets."""
+
+
+@pyuvm.test()
+class ReverseOrderRate(ChildOrderRun):
+    """Reverse child order: acceptance against the datapath bound, latency reported."""
+
+    order = "reverse"
+    chunks = 6
+
+    def rate_problems(self, acceptance):
+        # every contribution but the first of a chunk costs its rows twice
+        _groups, children, _log2, _quota = self.shape()
+        rows = self.config.rows
+        bound = children * (rows + 1) / ((2 * children - 1) * rows)
+        self.report("datapath bound", round(bound, 4))
+        self.report("share of the datapath bound", round(acceptance / bound, 4))
+        target = ACCEPT_TARGET * REVERSE_BOUND
+        if self.config.stream_bits == 1024 and acceptance < target:
+            return [f"ingress acceptance {acceptance:.4f} below {target:.4f} "
+                    f"({ACCEPT_TARGET} of the datapath bound {REVERSE_BOUND:.4f})"]
+        return []
+
+
+@pyuvm.test()
+class RandomOrderRate(ChildOrderRun):
+    """Random child order: acceptance and latency reported."""
+
+    order = "random"
+    chunks = 6
