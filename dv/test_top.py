@@ -66,16 +66,24 @@ PERFORMANCE = {
     "test_datapath": ["SameSlotFull"],
 }
 
-# The latency figures and the FP8 rate are also reported at the 512-bit width, where the
-# targets do not apply
+# The latency figures, the FP8 rate and the child-order rates are also reported at the
+# 512-bit width, where the targets do not apply
 NARROW_LATENCY = {
-    "test_traffic": ["IsolatedLatency", "FullRateFp8"],
+    "test_traffic": ["IsolatedLatency", "FullRateFp8", "ChildOrderRate", "ReverseOrderRate",
+                     "RandomOrderRate"],
     "test_review_latency": ["LastChildLatency"],
 }
 
 # FP8 inputs in full at the default build; the small build runs every module anyway
 FP8 = {
     "test_fp8": None,
+}
+
+# Child-order mode at the default build: the traffic variants and the review cases
+CHILD_ORDER = {
+    "test_traffic": ["ChildOrderRate", "ReverseOrderRate", "RandomOrderRate"],
+    "test_review": ["ReverseFoldBurst", "ReplaySlippedTakes", "FoldProvesReceipt",
+                    "ParkedEntriesReleased", "ReplaysCutShort"],
 }
 
 
@@ -93,7 +101,7 @@ def merge(*plans):
 
 # The small build runs every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8)
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)

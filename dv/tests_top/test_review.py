@@ -13,9 +13,11 @@ from sbr_model import arith, regs
 from sbr_model.packet import Header
 from tb.base import ROOT, SbrTest
 from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
-from tb.traffic import Job, int_sum, ints
+from tb.traffic import ChunkLatency, Job, int_sum, ints, order_matters, ordered_sum, \
+    spread_payload
 
 INT32 = arith.DT_INT32
+BF16 = arith.DT_BF16
 TICK = 256
 
 
@@ -1095,3 +1097,389 @@ class PausedPacketSlotReused(ReviewTest):
             raise TestFailure(f"late notifications {[p.describe() for p in late]}")
         if self.raw_of(1, 0, "down"):
             raise TestFailure("the expired chunk produced a result")
+
+
+# ----------------------------------------------------------------------------
+# Review of child-order mode
+# ----------------------------------------------------------------------------
+
+class ChildOrderReview(ReviewTest):
+    """Child-order groups whose BF16 sums depend on the order of the contributions."""
+
+    timeout_cycles = 150_000
+    seed = 2200
+
+    def build_phase(self):
+        super().build_phase()
+        self.chunk_latency = ChunkLatency("chunk_latency", self)
+        self.rng = np.random.default_rng(self.seed)
+        self.data = {}
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.ingress.ap.connect(self.chunk_latency.analysis_export)
+        self.env.egress.ap.connect(self.chunk_latency.analysis_export)
+
+    @property
+    def children(self):
+        return min(16, self.config.max_children)
+
+    def contribute(self, group, seq, child, length=1024, **fields):
+        key = (group, seq, child)
+        if key not in self.data:
+            self.data[key] = spread_payload(self.rng, BF16, length)
+        return self.send(group, seq, child, self.data[key], **fields)
+
+    async def create_ordered(self, group, **fields):
+        fields.setdefault("children", self.children)
+        return await self.create(group, child_order=1, **fields)
+
+    def check_ordered(self, group, seq, children=None):
+        """One downward result, the child-order sum of the chunk's contributions."""
+        children = self.children if children is None else children
+        payloads = [self.data[group, seq, child] for child in range(children)]
+        down = self.raw_of(group, seq, "down")
+        if len(down) != 1:
+            raise TestFailure(f"g{group} s{seq}: {len(down)} results, expected 1")
+        if down[0].payload != ordered_sum(BF16, payloads):
+            raise TestFailure(f"g{group} s{seq}: result is not the child-order sum")
+        return order_matters(BF16, payloads)
+
+    def check_aborted(self, group, seqs, reason):
+        """No result and one notification with the reason for each chunk."""
+        for seq in seqs:
+            if self.raw_of(group, seq, "down") or self.raw_of(group, seq, "up"):
+                raise TestFailure(f"g{group} s{seq}: an aborted chunk sent a result")
+            notices = [p.header.status for p in self.raw_of(group, seq, "notify")]
+            if notices != [reason]:
+                raise TestFailure(f"g{group} s{seq}: notifications {notices}, expected "
+                                  f"[{reason}]")
+
+    async def park_counts(self, parks, replays=None):
+        """PARKS and, when given, REPLAYS against the counts the stimulus makes."""
+        seen_parks = await self.csr.read32(regs.PARKS)
+        seen_replays = await self.csr.read32(regs.REPLAYS)
+        self.report("parks", seen_parks)
+        self.report("replays", seen_replays)
+        if seen_parks != parks:
+            raise TestFailure(f"PARKS {seen_parks}, expected {parks}")
+        if replays is not None and seen_replays != replays:
+            raise TestFailure(f"REPLAYS {seen_replays}, expected {replays}")
+
+    async def park_chunks(self, group, seqs, children, missing=()):
+        """Every child but 0 and the missing ones of each chunk, highest child first.
+
+        The first arrival of every chunk is sent before the rest, so the chunks are
+        allocated close together.
+        """
+        order = [c for c in reversed(range(1, children)) if c not in missing]
+        for child in order:
+            for seq in seqs:
+                self.contribute(group, seq, child)
+        return len(order) * len(seqs)
+
+    def report_latency(self, label):
+        latencies = [latency for latency, _g, _s in self.chunk_latency.latencies]
+        if latencies:
+            self.report(f"{label} worst latency (cycles)", max(latencies))
+            self.report(f"{label} mean latency (cycles)",
+                        round(sum(latencies) / len(latencies), 1))
+
+
+@pyuvm.test()
+class ReverseFoldBurst(ChildOrderReview):
+    """DR-22: reverse child order over 64 groups, child 0 of every group back to back."""
+
+    async def body(self):
+        cfg = self.config
+        children = self.children
+        groups = min(64, cfg.groups, cfg.slots // children)
+        for group in range(groups):
+            await self.create_ordered(group, quota=children)
+        for group in range(groups):
+            for child in reversed(range(1, children)):
+                self.contribute(group, 0, child)
+        await self.drained(300)
+        await self.expect_free(cfg.slots - groups * children,
+                               "with every contribution but child 0's parked")
+
+        # each fold starts a run of children - 1 replays
+        for group in range(groups):
+            self.contribute(group, 0, 0)
+        await self.drained(400)
+        await self.settle()
+        depends = sum([self.check_ordered(group, 0) for group in range(groups)])
+        self.report("groups", groups)
+        self.report("result elements whose sum depends on the order", depends)
+        if not depends:
+            raise TestFailure("the payloads give the same sums in any order")
+        self.report_latency("child 0 burst")
+        drops = sum([await self.csr.read32(regs.drop_count(r)) for r in range(1, 19)])
+        if drops:
+            raise TestFailure(f"{drops} drops, every contribution had a slot")
+        await self.park_counts(groups * (children - 1), groups * (children - 1))
+        await self.expect_free(cfg.slots - groups, "with every chunk in HOLD")
+
+
+@pyuvm.test()
+class ReplaySlippedTakes(ChildOrderReview):
+    """DR-23: replays behind paused packets and behind a held egress, ECC counts checked."""
+
+    seed = 2300
+
+    async def body(self):
+        cfg = self.config
+        children = self.children
+        groups = min(6, cfg.groups - 1, (cfg.slots - 2 * cfg.max_window) // (3 * children))
+        filler = groups
+        for group in range(groups):
+            await self.create_ordered(group, window_log2=1, quota=2 + children)
+        # one child, so every filler packet completes a chunk and queues a result
+        await self.create(filler, children=1, window_log2=cfg.max_window.bit_length() - 1,
+                          quota=2 * cfg.max_window)
+        rng = np.random.default_rng(self.seed)
+        injected = 0
+        filler_seq = 0
+
+        for seq, held in ((0, False), (1, True)):
+            # parked rows, two of them with a single-bit error
+            for group in range(groups):
+                for child in reversed(range(1, children)):
+                    if child == 1 + group % (children - 1) and group < 2:
+                        await self.drained(100)
+                        await self.csr.inject(inject_word(int(rng.integers(cfg.lanes)),
+                                                          int(rng.integers(32))))
+                        self.contribute(group, seq, child)
+                        await self.drained(100)
+                        injected += 1
+                    else:
+                        self.contribute(group, seq, child)
+            await self.drained(200)
+
+            # child 0 folds between filler packets that pause mid-stream
+            if held:
+                self.hold_egress(True)
+            self.env.ingress.gaps(0.3, seed=23 + seq)
+            for group in range(groups):
+                self.contribute(group, seq, 0)
+                for _ in range(2):
+                    self.send(filler, filler_seq, 0, spread_payload(rng, BF16, 1024))
+                    filler_seq += 1
+            await self.drained(400)
+            self.env.ingress.gaps(0.0, seed=0)
+            if held:
+                await self.cycles(2000)
+                self.hold_egress(False)
+            await self.settle()
+
+        depends = sum([self.check_ordered(group, seq) for group in range(groups)
+                       for seq in (0, 1)])
+        self.report("result elements whose sum depends on the order", depends)
+        corrected = await self.csr.read32(regs.ECC_CORRECTED)
+        self.report("parked rows with a single-bit error", injected)
+        self.report("ECC_CORRECTED", corrected)
+        if corrected != injected:
+            raise TestFailure(f"ECC_CORRECTED {corrected}, {injected} parked words were "
+                              "corrupted and each is used once")
+        parks = 2 * groups * (children - 1)
+        await self.park_counts(parks, parks)
+
+
+@pyuvm.test()
+class FoldProvesReceipt(ChildOrderReview):
+    """DR-24: chunk S + W arrives out of order while S is in HOLD, behind sent ops."""
+
+    seed = 2400
+
+    async def body(self):
+        cfg = self.config
+        children = self.children
+        targets = min(8, cfg.groups // 2, cfg.slots // (4 * children))
+        backlog = list(range(targets, targets + 4))
+        room = cfg.slots - targets * (1 + children) - 4
+        window = cfg.max_window
+        held = min(window, room // len(backlog))
+        for group in range(targets):
+            await self.create_ordered(group, quota=1 + children)
+        for group in backlog:
+            await self.create(group, children=1, window_log2=window.bit_length() - 1,
+                              quota=held)
+
+        # chunk S of every target in child order, its result sent
+        for group in range(targets):
+            for child in range(children):
+                self.contribute(group, 0, child)
+        await self.drained(400)
+        await self.settle()
+        if any(len(self.raw_of(group, 0, "down")) != 1 for group in range(targets)):
+            raise TestFailure("chunk S of a target group did not complete")
+
+        # one-row results held in egress, and S + W parked from child 1 up
+        self.hold_egress(True)
+        one = b"\x80\x3f" * (cfg.beat_bytes // 2)
+        for group in backlog:
+            for seq in range(held):
+                self.send(group, seq, 0, one)
+        for group in range(targets):
+            for child in reversed(range(1, children)):
+                self.contribute(group, 1, child)
+        await self.drained(300)
+        await self.expect_free(cfg.slots - targets * (1 + children) - len(backlog) * held,
+                               "with S held and S + W parked")
+
+        # child 0 proves receipt of S and folds while the sent ops are issued
+        self.hold_egress(False)
+        for group in range(targets):
+            self.contribute(group, 1, 0)
+        await self.drained(400)
+        await self.settle()
+        depends = sum([self.check_ordered(group, seq) for group in range(targets)
+                       for seq in (0, 1)])
+        self.report("result elements whose sum depends on the order", depends)
+        for group in backlog:
+            for seq in range(held):
+                if len(self.raw_of(group, seq, "down")) != 1:
+                    raise TestFailure(f"backlog g{group} s{seq}: no single result")
+        await self.expect_free(cfg.slots - targets - len(backlog) * held,
+                               "with S released and S + W in HOLD")
+        await self.park_counts(targets * (children - 1), targets * (children - 1))
+
+
+@pyuvm.test()
+class ParkedEntriesReleased(ChildOrderReview):
+    """DR-25: aborts, expiries and poison of chunks with many parked entries together."""
+
+    seed = 2500
+    timeout_cycles = 200_000
+
+    async def body(self):
+        cfg = self.config
+        children = self.children
+        chunks = min(8, cfg.max_window, cfg.slots // (3 * children + 4))
+        log2 = chunks.bit_length() - 1
+        seqs = list(range(chunks))
+        aborted, expired, poisoned = 1, 2, 3
+        # the expired group's headers all come before its earliest expiry
+        span = chunks * (children - 1) * (cfg.rows + 1)
+        acc = -(-span // TICK) + 2
+        for group, timeout in ((aborted, 0), (expired, acc), (poisoned, 0)):
+            await self.create_ordered(group, window_log2=log2, quota=chunks * children,
+                                      acc_timeout=timeout)
+        rng = np.random.default_rng(self.seed)
+
+        # poisoned: child 0 folds a row with a double-bit error, child 1 is held back
+        for seq in seqs:
+            await self.drained(100)
+            await self.csr.inject(inject_word(int(rng.integers(cfg.lanes)), 5, 21))
+            self.contribute(poisoned, seq, 0)
+        await self.drained(100)
+        parks = await self.park_chunks(poisoned, seqs, children, missing=(1,))
+        parks_aborted = await self.park_chunks(aborted, seqs, children)
+        await self.drained(200)
+        start = cycle_now()
+        parks += parks_aborted + await self.park_chunks(expired, seqs, children)
+        await self.drained(100)
+        await self.expect_free(cfg.slots - 3 * chunks * children + chunks,
+                               "with the chunks parked")
+
+        # poison, abort and expiries close together
+        await self.until(start + (acc - 1) * TICK)
+        for seq in seqs:
+            self.contribute(poisoned, seq, 1)
+        _command, took = await self.timed_command(regs.CMD_ABORT, aborted, completions=1)
+        self.report("abort of a group with parked entries, cycles", took)
+        self.report("parked entries of the aborted group", parks_aborted)
+        self.report("chunks of the aborted group", chunks)
+        self.report("abort bound without parked entries", self.abort_bound())
+        await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
+        await self.settle()
+
+        self.check_aborted(expired, seqs, regs.NT_TIMEOUT)
+        self.check_aborted(poisoned, seqs, regs.NT_POISON)
+        if self.raw_of(aborted):
+            raise TestFailure("the aborted group sent a packet")
+        await self.expect_free(cfg.slots, "with every chunk released")
+        await self.park_counts(parks)
+
+
+@pyuvm.test()
+class ReplaysCutShort(ChildOrderReview):
+    """DR-26: poison, expiry and abort with replays queued and in progress."""
+
+    seed = 2600
+    timeout_cycles = 250_000
+
+    async def body(self):
+        cfg = self.config
+        children = self.children
+        chunks = min(16, cfg.max_window, cfg.slots // children)
+        log2 = chunks.bit_length() - 1
+        seqs = list(range(chunks))
+        rng = np.random.default_rng(self.seed)
+        parks = 0
+        possible = 0
+
+        # poison: the first replay of every chunk reads a parked double-bit error
+        group = 1
+        await self.create_ordered(group, window_log2=log2, quota=chunks * children,
+                                  acc_timeout=0)
+        parks += await self.park_chunks(group, seqs, children, missing=(1,))
+        for seq in seqs:
+            await self.drained(100)
+            await self.csr.inject(inject_word(int(rng.integers(cfg.lanes)), 2, 30))
+            self.contribute(group, seq, 1)
+            parks += 1
+        await self.drained(100)
+        for seq in seqs:
+            self.contribute(group, seq, 0)
+        possible += chunks * (children - 1)
+        await self.drained(400)
+        await self.settle()
+        self.check_aborted(group, seqs, regs.NT_POISON)
+        await self.expect_free(cfg.slots, "after the poisoned chunks")
+
+        # expiry: the last child never comes, the replays run into the deadlines
+        group = 2
+        span = chunks * (children - 1) * (cfg.rows + 1)
+        acc = -(-span // TICK) + 2
+        await self.create_ordered(group, window_log2=log2, quota=chunks * children,
+                                  acc_timeout=acc)
+        await self.drained(0)
+        start = cycle_now()
+        parks += await self.park_chunks(group, seqs, children, missing=(children - 1,))
+        await self.drained(0)
+        burst = chunks * (cfg.rows + 1)
+        await self.until(start + (acc - 1) * TICK - burst - 64)
+        for seq in seqs:
+            self.contribute(group, seq, 0)
+        possible += chunks * (children - 2)
+        await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
+        await self.settle()
+        self.check_aborted(group, seqs, regs.NT_TIMEOUT)
+        await self.expect_free(cfg.slots, "after the expired chunks")
+
+        # abort: pushed once every child 0 is in
+        group = 3
+        await self.create_ordered(group, window_log2=log2, quota=chunks * children,
+                                  acc_timeout=0)
+        parks += await self.park_chunks(group, seqs, children, missing=(children - 1,))
+        await self.drained(100)
+        for seq in seqs:
+            self.contribute(group, seq, 0)
+        possible += chunks * (children - 2)
+        await self.drained(0)
+        _command, took = await self.timed_command(regs.CMD_ABORT, group, completions=1)
+        self.report("abort during replays, cycles", took)
+        await self.drained(200)
+        await self.settle()
+        if self.raw_of(group):
+            raise TestFailure("the aborted group sent a packet")
+        await self.expect_free(cfg.slots, "after the abort")
+
+        # every replay that ran is one parked entry folded
+        replays = await self.csr.read32(regs.REPLAYS)
+        self.report("replays possible had nothing cut them short", possible)
+        await self.park_counts(parks)
+        if replays > possible:
+            raise TestFailure(f"REPLAYS {replays}, more than the {possible} parked entries "
+                              "that had their turn")
