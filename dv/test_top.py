@@ -79,8 +79,10 @@ FP8 = {
     "test_fp8": None,
 }
 
-# Child-order mode at the default build: the traffic variants and the review cases
+# Child-order mode at the default build: its own module in full, the traffic variants
+# and the review cases
 CHILD_ORDER = {
+    "test_child_order": None,
     "test_traffic": ["ChildOrderRate", "ReverseOrderRate", "RandomOrderRate"],
     "test_review": ["ReverseFoldBurst", "ReplaySlippedTakes", "FoldProvesReceipt",
                     "ParkedEntriesReleased", "ReplaysCutShort"],
