@@ -71,7 +71,7 @@ PERFORMANCE = {
 NARROW_LATENCY = {
     "test_traffic": ["IsolatedLatency", "FullRateFp8", "ChildOrderRate", "ReverseOrderRate",
                      "RandomOrderRate"],
-    "test_review_latency": ["LastChildLatency"],
+    "test_review_latency": ["LastChildLatency", "ReplayRunLatency"],
 }
 
 # FP8 inputs in full at the default build; the small build runs every module anyway

@@ -1107,12 +1107,12 @@ class ChildOrderReview(ReviewTest):
     """Child-order groups whose BF16 sums depend on the order of the contributions."""
 
     timeout_cycles = 150_000
-    seed = 2200
+    data_seed = 2200
 
     def build_phase(self):
         super().build_phase()
         self.chunk_latency = ChunkLatency("chunk_latency", self)
-        self.rng = np.random.default_rng(self.seed)
+        self.rng = np.random.default_rng(self.data_seed)
         self.data = {}
 
     def connect_phase(self):
@@ -1121,7 +1121,7 @@ class ChildOrderReview(ReviewTest):
         self.env.egress.ap.connect(self.chunk_latency.analysis_export)
 
     @property
-    def children(self):
+    def child_count(self):
         return min(16, self.config.max_children)
 
     def contribute(self, group, seq, child, length=1024, **fields):
@@ -1131,12 +1131,12 @@ class ChildOrderReview(ReviewTest):
         return self.send(group, seq, child, self.data[key], **fields)
 
     async def create_ordered(self, group, **fields):
-        fields.setdefault("children", self.children)
+        fields.setdefault("children", self.child_count)
         return await self.create(group, child_order=1, **fields)
 
     def check_ordered(self, group, seq, children=None):
         """One downward result, the child-order sum of the chunk's contributions."""
-        children = self.children if children is None else children
+        children = self.child_count if children is None else children
         payloads = [self.data[group, seq, child] for child in range(children)]
         down = self.raw_of(group, seq, "down")
         if len(down) != 1:
@@ -1192,7 +1192,7 @@ class ReverseFoldBurst(ChildOrderReview):
 
     async def body(self):
         cfg = self.config
-        children = self.children
+        children = self.child_count
         groups = min(64, cfg.groups, cfg.slots // children)
         for group in range(groups):
             await self.create_ordered(group, quota=children)
@@ -1225,11 +1225,11 @@ class ReverseFoldBurst(ChildOrderReview):
 class ReplaySlippedTakes(ChildOrderReview):
     """DR-23: replays behind paused packets and behind a held egress, ECC counts checked."""
 
-    seed = 2300
+    data_seed = 2300
 
     async def body(self):
         cfg = self.config
-        children = self.children
+        children = self.child_count
         groups = min(6, cfg.groups - 1, (cfg.slots - 2 * cfg.max_window) // (3 * children))
         filler = groups
         for group in range(groups):
@@ -1237,7 +1237,7 @@ class ReplaySlippedTakes(ChildOrderReview):
         # one child, so every filler packet completes a chunk and queues a result
         await self.create(filler, children=1, window_log2=cfg.max_window.bit_length() - 1,
                           quota=2 * cfg.max_window)
-        rng = np.random.default_rng(self.seed)
+        rng = np.random.default_rng(self.data_seed)
         injected = 0
         filler_seq = 0
 
@@ -1271,6 +1271,8 @@ class ReplaySlippedTakes(ChildOrderReview):
                 await self.cycles(2000)
                 self.hold_egress(False)
             await self.settle()
+            # the model holds a group's quota for each replay's release until this passes
+            await self.cycles(children * self.model.timing.replay_window)
 
         depends = sum([self.check_ordered(group, seq) for group in range(groups)
                        for seq in (0, 1)])
@@ -1289,11 +1291,11 @@ class ReplaySlippedTakes(ChildOrderReview):
 class FoldProvesReceipt(ChildOrderReview):
     """DR-24: chunk S + W arrives out of order while S is in HOLD, behind sent ops."""
 
-    seed = 2400
+    data_seed = 2400
 
     async def body(self):
         cfg = self.config
-        children = self.children
+        children = self.child_count
         targets = min(8, cfg.groups // 2, cfg.slots // (4 * children))
         backlog = list(range(targets, targets + 4))
         room = cfg.slots - targets * (1 + children) - 4
@@ -1349,12 +1351,12 @@ class FoldProvesReceipt(ChildOrderReview):
 class ParkedEntriesReleased(ChildOrderReview):
     """DR-25: aborts, expiries and poison of chunks with many parked entries together."""
 
-    seed = 2500
+    data_seed = 2500
     timeout_cycles = 200_000
 
     async def body(self):
         cfg = self.config
-        children = self.children
+        children = self.child_count
         chunks = min(8, cfg.max_window, cfg.slots // (3 * children + 4))
         log2 = chunks.bit_length() - 1
         seqs = list(range(chunks))
@@ -1365,7 +1367,7 @@ class ParkedEntriesReleased(ChildOrderReview):
         for group, timeout in ((aborted, 0), (expired, acc), (poisoned, 0)):
             await self.create_ordered(group, window_log2=log2, quota=chunks * children,
                                       acc_timeout=timeout)
-        rng = np.random.default_rng(self.seed)
+        rng = np.random.default_rng(self.data_seed)
 
         # poisoned: child 0 folds a row with a double-bit error, child 1 is held back
         for seq in seqs:
@@ -1406,16 +1408,16 @@ class ParkedEntriesReleased(ChildOrderReview):
 class ReplaysCutShort(ChildOrderReview):
     """DR-26: poison, expiry and abort with replays queued and in progress."""
 
-    seed = 2600
+    data_seed = 2600
     timeout_cycles = 250_000
 
     async def body(self):
         cfg = self.config
-        children = self.children
+        children = self.child_count
         chunks = min(16, cfg.max_window, cfg.slots // children)
         log2 = chunks.bit_length() - 1
         seqs = list(range(chunks))
-        rng = np.random.default_rng(self.seed)
+        rng = np.random.default_rng(self.data_seed)
         parks = 0
         possible = 0
 
@@ -1483,3 +1485,11 @@ class ReplaysCutShort(ChildOrderReview):
         if replays > possible:
             raise TestFailure(f"REPLAYS {replays}, more than the {possible} parked entries "
                               "that had their turn")
+
+    async def quiesce(self):
+        # The model cannot say how many replays of a chunk run before its expiry, so it
+        # leaves the fold that starts them undecided. The outcome does not depend on it,
+        # because the last child never comes, and the test checks that outcome itself.
+        self.forgive(r"g2 s\d+: replays may still run when the chunk's deadline passes",
+                     "replays against the deadline")
+        await super().quiesce()

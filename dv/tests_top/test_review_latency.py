@@ -11,7 +11,7 @@ from sbr_model import arith
 from sbr_model.packet import Header
 from tb.bench import TestFailure, cycle_now
 from tb.traffic import make_payload
-from test_review import ReviewTest
+from test_review import ChildOrderReview, ReviewTest
 
 LATENCY_TARGET = 48
 HEADER_MASK = (1 << 128) - 1
@@ -79,3 +79,45 @@ class LastChildLatency(ReviewTest):
                     if h.result and not h.retransmit and not h.notify:
                         self.firsts.setdefault(h.group, cycle_now())
                 sending = not int(dut.m_axis_tlast.value)
+
+
+@pyuvm.test()
+class ReplayRunLatency(ChildOrderReview):
+    """Isolated child-order chunks whose last contribution starts k replays."""
+
+    timeout_cycles = 120_000
+    data_seed = 2700
+
+    async def body(self):
+        children = self.child_count
+        runs = sorted({k for k in (0, 1, 2, 4, 8, children - 1) if k < children})
+        for group, run in enumerate(runs):
+            await self.create_ordered(group, quota=children)
+
+        # children above the last one park, those below fold in order
+        figures = {}
+        for group, run in enumerate(runs):
+            last = children - 1 - run
+            for child in range(last):
+                self.contribute(group, 0, child)
+            for child in reversed(range(last + 1, children)):
+                self.contribute(group, 0, child)
+            await self.drained(200)
+            self.contribute(group, 0, last)
+            await self.drained(200)
+            await self.settle()
+            self.check_ordered(group, 0)
+            timed = [latency for latency, g, _s in self.chunk_latency.latencies if g == group]
+            if len(timed) != 1:
+                raise TestFailure(f"g{group}: {len(timed)} results timed")
+            figures[run] = timed[0]
+            self.report(f"latency with {run} replays (cycles)", timed[0])
+        if len(runs) > 1:
+            longest = runs[-1]
+            self.report("cycles per replay",
+                        round((figures[longest] - figures[0]) / longest, 2))
+        # With nothing parked the chunk is a normal one, and the target is set at the
+        # default width.
+        if self.config.stream_bits == 1024 and figures[0] > LATENCY_TARGET:
+            raise TestFailure(f"latency {figures[0]} cycles with nothing parked, above "
+                              f"{LATENCY_TARGET}")
