@@ -92,6 +92,8 @@ class Slot:
     # the cycle by which each replay made so far has surely been accepted
     ordered: bool = False
     cursor: int = 0
+    # latest cycle by which the engine's cursor has surely reached the model's
+    cursor_due: int = 0
     parks: dict = field(default_factory=dict)
     replay_due: list = field(default_factory=list)
 
@@ -984,6 +986,8 @@ class Engine:
             self._park_contribution(slot, packet)
             return outcome
 
+        if slot.cursor_due > self.now:
+            self._fold_or_park(slot)
         incoming = arith.widen_all(h.dtype, arith.unpack(h.dtype, packet.payload))
         slot.order.append(h.child)
         if h.child == 0:
@@ -1000,6 +1004,26 @@ class Engine:
         slot.cursor = h.child + 1
         return self._after_fold(slot, packet)
 
+    def _fold_or_park(self, slot):
+        """The cursor reached this child by a replay that may not be accepted yet.
+
+        The engine then parks the contribution and replays it behind the others, which
+        gives the same sum but one more park, one more replay and a parking slot held
+        for a while.
+        """
+        group = self.groups[slot.group]
+        if self.inject is not None or slot.corrupt:
+            raise Ambiguous(f"g{slot.group} s{slot.seq}: fold or park with an ECC error "
+                            "involved")
+        if self._allocation_check(group, park=True):
+            raise Ambiguous(f"g{slot.group} s{slot.seq}: fold, or a park that finds no slot")
+        self._count("parks", certain=False)
+        self._count("replays", certain=False)
+        due = slot.cursor_due + self.timing.replay_window
+        group.releases.append(due)
+        self.recent_releases.append(due)
+        slot.cursor_due = due
+
     def _after_fold(self, slot, packet):
         if self._framing_bad(packet):
             if slot.cursor in slot.parks:
@@ -1012,6 +1036,7 @@ class Engine:
     def _replay(self, slot):
         """Replays of the parked children next to the cursor; False if one poisoned it."""
         group = self.groups[slot.group]
+        start = max(self.now, slot.cursor_due)
         step = 0
         while slot.cursor < slot.cfg.children and slot.cursor in slot.parks:
             if slot.corrupt:
@@ -1019,8 +1044,9 @@ class Engine:
                                 "replay that may take its operand from the adder")
             park = slot.parks.pop(slot.cursor)
             step += 1
-            due = self.now + step * self.timing.replay_window
+            due = start + step * self.timing.replay_window
             slot.replay_due.append(due)
+            slot.cursor_due = due
             self._count("replays")
             self.parking -= 1
             group.used -= 1

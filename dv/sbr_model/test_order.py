@@ -26,6 +26,28 @@ def order_bench(config=Config(), group=5, **fields):
     return bench
 
 
+def parks_low(order):
+    """Parks when every replay has run before the next arrival."""
+    arrived, cursor, parks = set(), 0, 0
+    for child in order:
+        parks += child != cursor
+        arrived.add(child)
+        while cursor in arrived:
+            cursor += 1
+    return parks
+
+
+def parks_high(order):
+    """Parks when no replay has run yet: only a run of direct folds escapes parking."""
+    cursor, parks = 0, 0
+    for child in order:
+        if child == cursor:
+            cursor += 1
+        else:
+            parks += 1
+    return parks
+
+
 def random_payload(rng, dtype, count):
     if dtype in (arith.DT_FP8_E4M3, arith.DT_FP8_E5M2):
         fmt = ml_dtypes.float8_e4m3fn if dtype == arith.DT_FP8_E4M3 else ml_dtypes.float8_e5m2
@@ -86,7 +108,8 @@ def test_child_order_bit_in_cmd1_and_group_status():
 # ----------------------------------------------------------------------------
 
 @pytest.mark.parametrize("dtype", FP_TYPES)
-def test_every_arrival_order_gives_the_child_order_bits(dtype):
+@pytest.mark.parametrize("gap", [20, 1000])
+def test_every_arrival_order_gives_the_child_order_bits(dtype, gap):
     rng = np.random.default_rng(dtype)
     payloads = [random_payload(rng, dtype, 64) for _ in range(4)]
     want = fold_in_child_order(dtype, payloads)
@@ -94,13 +117,15 @@ def test_every_arrival_order_gives_the_child_order_bits(dtype):
     for order in itertools.permutations(range(4)):
         bench = order_bench()
         for child in order:
-            assert bench.send(5, 0, child, payloads[child], dtype=dtype).reason == 0
+            assert bench.send(5, 0, child, payloads[child], dtype=dtype, gap=gap).reason == 0
         packet = result_of(bench)
         assert packet.payload == want, order
         seen.add(packet.payload)
-        parks = sum(1 for i, child in enumerate(order) if child > min(set(range(4)) - set(order[:i])))
-        assert bench.engine.counters.bounds("parks") == (parks, parks)
-        assert bench.engine.counters.bounds("replays") == (parks, parks)
+        # close arrivals can meet a cursor that a replay has not moved on yet
+        low = parks_low(order)
+        high = low if gap > 3 * 128 else parks_high(order)
+        assert bench.engine.counters.bounds("parks") == (low, high), order
+        assert bench.engine.counters.bounds("replays") == (low, high), order
         assert bench.engine.free_slots() == bench.engine.config.slots - 1
         assert bench.engine.groups[5].used == 1
     assert seen == {want}
@@ -266,7 +291,8 @@ def test_duplicates_of_folded_and_parked_children_and_mismatch():
     counts = bench.engine.counters
     assert counts.bounds(("drop", regs.DUPLICATE)) == (2, 2)
     assert counts.bounds(("drop", regs.MISMATCH)) == (3, 3)
-    assert counts.bounds("parks") == (1, 1) and counts.bounds("replays") == (1, 1)
+    # child 3 comes 20 cycles after the replay of child 2 was asked for
+    assert counts.bounds("parks") == (1, 2) and counts.bounds("replays") == (1, 2)
     # retransmission after completion gets a copy while the chunk is held
     assert bench.send(5, 0, 1, p, port=21, retransmit=1).reason == regs.RETRANSMIT_ANSWERED
     (copy,) = bench.drain()
@@ -410,3 +436,19 @@ def test_replays_running_into_the_deadline_are_ambiguous():
     bench.step(200)
     with pytest.raises(Ambiguous):
         bench.send(5, 0, 0, p)
+
+
+def test_fold_behind_a_replay_may_be_a_park_that_needs_a_slot():
+    p = bf16_payload([1.0])
+    bench = order_bench(quota=4)
+    for child in (2, 0, 1):
+        bench.send(5, 0, child, p)
+    # the cursor is at 3 only once the replay of child 2 is accepted
+    assert bench.send(5, 0, 3, p).completed
+    assert bench.engine.counters.bounds("parks") == (1, 2)
+    bench.drain()
+    bench = order_bench(quota=2)
+    for child in (2, 0, 1):
+        bench.send(5, 0, child, p)
+    with pytest.raises(Ambiguous):
+        bench.send(5, 0, 3, p)

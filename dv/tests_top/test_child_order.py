@@ -91,8 +91,8 @@ def spread_payload(rng, dtype, length):
     return values.astype(np.float32).astype(element).tobytes()
 
 
-def parks_of(order):
-    """Contributions parked when children arrive in this order: each one above the cursor."""
+def parks_low(order):
+    """Parks of an arrival order when every replay runs before the next arrival."""
     arrived, cursor, parks = set(), 0, 0
     for child in order:
         if child != cursor:
@@ -100,6 +100,17 @@ def parks_of(order):
         arrived.add(child)
         while cursor in arrived:
             cursor += 1
+    return parks
+
+
+def parks_high(order):
+    """Parks when no replay has moved the cursor yet: only direct folds escape parking."""
+    cursor, parks = 0, 0
+    for child in order:
+        if child == cursor:
+            cursor += 1
+        else:
+            parks += 1
     return parks
 
 
@@ -138,6 +149,11 @@ class OrderTest(SbrTest):
         got = await self.csr.read32(address)
         if got != want:
             raise TestFailure(f"{name} {got}, expected {want}")
+
+    async def expect_between(self, name, address, low, high):
+        got = await self.csr.read32(address)
+        if not low <= got <= high:
+            raise TestFailure(f"{name} {got}, expected {low} to {high}")
 
     async def expect_drops(self, reason, want):
         await self.expect_register(f"DROP_COUNT[{regs.DROP_NAMES[reason]}]",
@@ -184,7 +200,10 @@ class FpOrders(OrderTest):
             order = list(range(children))
             shuffle.shuffle(order)
             orders.append(order)
-        expect_parks = sum(parks_of(order) for order in orders) * len(FP_TYPES)
+        # A child that arrives while the replay ahead of it is still on its way finds
+        # the cursor behind it and is parked too.
+        low = sum(parks_low(order) for order in orders) * len(FP_TYPES)
+        high = sum(parks_high(order) for order in orders) * len(FP_TYPES)
 
         kind = "down" if self.is_root else "up"
         sums = {}
@@ -207,9 +226,10 @@ class FpOrders(OrderTest):
                 packet = self.one(group, seq, kind)
                 self.expect_payload(packet, sums[group],
                                     f"{NAMES[dtype]} in order {order[:8]}")
-        await self.expect_register("PARKS", regs.PARKS, expect_parks)
-        await self.expect_register("REPLAYS", regs.REPLAYS, expect_parks)
-        self.report("parks", expect_parks)
+        parks = await self.csr.read32(regs.PARKS)
+        await self.expect_between("PARKS", regs.PARKS, low, high)
+        await self.expect_register("REPLAYS", regs.REPLAYS, parks)
+        self.report("parks", parks)
 
 
 @pyuvm.test()
