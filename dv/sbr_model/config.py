@@ -90,5 +90,6 @@ class Timing:
     expiry_extra: int = 32
     # copy or notification request to its entry leaving the bounded queue
     queue_window: int = 48
-    # each replay of a chain, from the fold that starts it to its parking release
+    # each replay of a chain after the fold's decision, to its parking release; it covers
+    # the chunk's own replay and those of about ten other chunks with replays waiting
     replay_window: int = 128

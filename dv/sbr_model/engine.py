@@ -1036,7 +1036,8 @@ class Engine:
     def _replay(self, slot):
         """Replays of the parked children next to the cursor; False if one poisoned it."""
         group = self.groups[slot.group]
-        start = max(self.now, slot.cursor_due)
+        # the fold that asks for the first replay is decided up to a header lag late
+        start = max(self.now + self.timing.decision_lag, slot.cursor_due)
         step = 0
         while slot.cursor < slot.cfg.children and slot.cursor in slot.parks:
             if slot.corrupt:

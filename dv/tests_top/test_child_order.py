@@ -217,7 +217,8 @@ class FpOrders(OrderTest):
             sums[group] = reference(SUM, dtype, payloads)
             for seq, order in enumerate(orders):
                 self.send_order(group, seq, order, payloads, dtype)
-            await self.drained(300)
+            # parking slots of the replays leave the model's windows before the next type
+            await self.drained(300 + 128 * children)
         await self.settle(limit=60000)
 
         for index, dtype in enumerate(FP_TYPES):
@@ -717,6 +718,7 @@ class ReverseWidest(OrderTest):
                 # chunks 2 and 3 reuse the window positions once 0 and 1 are held
                 await self.drained(300)
                 await self.settle(limit=60000)
+                await self.cycles(400 + 128 * children)
         await self.drained(300)
         await self.settle(limit=60000)
         for seq, expect in expected.items():
