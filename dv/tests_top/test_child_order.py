@@ -634,10 +634,17 @@ class ModifyMode(OrderTest):
 
     timeout_cycles = 800_000
 
+    @staticmethod
+    def quota(children, child_order):
+        """Room for a window in any order, and for the parking slots that the model
+        counts as possibly held until their replays' windows have passed."""
+        return 16 * children if child_order else 4 * children
+
     async def change(self, job, group, epoch, child_order, children):
         job.pause()
         await self.quiet(group)
-        fields = dict(ROOT, epoch=epoch, children=children, window_log2=1, quota=4 * children,
+        fields = dict(ROOT, epoch=epoch, children=children, window_log2=1,
+                      quota=self.quota(children, child_order),
                       mcast_group=0x4000 + group, child_order=child_order)
         modify = await self.push(regs.CMD_MODIFY, group, **fields)
         await self.cycles(100)
@@ -655,7 +662,8 @@ class ModifyMode(OrderTest):
         children = min(4, self.config.max_children)
         quota = 4 * children
         target = await self.create(1, children=children, epoch=1, window_log2=1, quota=quota)
-        ordered = await self.create_ordered(2, children=children, window_log2=1, quota=quota)
+        ordered = await self.create_ordered(2, children=children, window_log2=1,
+                                            quota=self.quota(children, 1))
         normal = await self.create(3, children=children, window_log2=1, quota=quota)
         await self.expect_order_bit(1, 0, "after a normal CREATE")
         jobs = [self.traffic.add(Job(self.traffic, 1, target, chunks=1 << 30, seed=151 + SEED,
