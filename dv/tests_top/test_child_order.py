@@ -4,6 +4,7 @@
 
 import random
 
+import cocotb
 import ml_dtypes
 import numpy as np
 import pyuvm
@@ -25,6 +26,8 @@ NAMES = {FP32: "FP32", BF16: "BF16", FP16: "FP16", INT32: "INT32", E4M3: "E4M3",
          E5M2: "E5M2"}
 PARENT_PORT = 0x72
 TICK = 256
+DEC_QUEUE_DEPTH = 34
+REPLAY_ISSUE = 12
 
 # element type, code type and canonical NaN code of each floating-point format
 NUMPY_TYPES = {
@@ -168,6 +171,29 @@ class OrderTest(SbrTest):
         if bool(value & regs.GRP_STATUS_CHILD_ORDER) != bool(want):
             raise TestFailure(f"g{group} GRP_STATUS 0x{value:08x} {when}: child-order bit "
                               f"should be {int(want)}")
+
+    async def timed_abort(self, group, wait=100):
+        """Cycles from the CMD_PUSH write response to the completion in COMPL_COUNT."""
+        self.csr.polling = False
+        await self.cycles(wait)
+        while await self.csr.pop_completion():
+            pass
+        command = regs.Command(regs.CMD_ABORT, group, self.next_tag())
+        async with self.csr.lock:
+            for index, word in enumerate(command.words()):
+                await self.csr.write32(regs.CMD0 + 4 * index, word)
+            if await self.csr.write(regs.CMD_PUSH, 1):
+                raise TestFailure(f"abort of g{group} refused")
+            start = cycle_now()
+            self.csr.ap.write(("command", start, command))
+            while not await self.csr.read32(regs.COMPL_COUNT):
+                if cycle_now() - start > 20000:
+                    raise TestFailure(f"abort of g{group} did not complete")
+            took = cycle_now() - start
+        self.poller = cocotb.start_soon(self.csr.poll_completions())
+        if await self.wait_completion(command) != regs.ST_OK:
+            raise TestFailure(f"abort of g{group} failed")
+        return took
 
     async def free_all(self, groups):
         """Abort every group still live, then every slot must be back in the pool."""
@@ -416,26 +442,40 @@ class AbortWithParks(OrderTest):
         children = min(16, self.config.max_children)
         rng = np.random.default_rng(101 + SEED)
         payloads = [spread_payload(rng, BF16, 1024) for _ in range(children)]
-        for group in (1, 2):
-            await self.create_ordered(group, children=children, window_log2=2,
-                                      quota=4 * children)
-        for seq in range(4):
-            for group in (1, 2):
-                self.send_order(group, seq, reversed(range(1, children)), payloads, BF16)
+        chunks = {1: 4, 2: 8}
+        for group, count in chunks.items():
+            await self.create_ordered(group, children=children,
+                                      window_log2=count.bit_length() - 2,
+                                      quota=count * children)
+        for seq in range(8):
+            for group, count in chunks.items():
+                if seq < count:
+                    self.send_order(group, seq, reversed(range(1, children)), payloads, BF16)
         await self.drained(300)
         used = await self.status(1) & 0x7FF
         if used != 4 * children:
             raise TestFailure(f"g1 used {used} with four chunks parked, expected "
                               f"{4 * children}")
-        await self.command(regs.CMD_ABORT, 1, limit=40000)
+        walk = 28 * self.config.max_window + 44
+        bound = walk + 2 * (4 * (children - 1) + 4)
+        took = await self.timed_abort(1)
+        self.report("abort with parks, cycles", took)
+        self.report("abort with parks, bound", bound)
+        if took > bound:
+            raise TestFailure(f"abort with parked slots took {took} cycles, bound {bound}")
 
         # child 0 of every chunk starts a run of replays, and the abort meets them
-        for seq in range(4):
+        for seq in range(8):
             self.send(2, seq, 0, payloads[0])
         await self.drained(70)
-        start = cycle_now()
-        await self.command(regs.CMD_ABORT, 2, limit=40000)
-        self.report("abort with replays, cycles", cycle_now() - start)
+        bound = (walk + 2 * (8 * (children - 1) + 8)
+                 + DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE)
+        took = await self.timed_abort(2, wait=0)
+        self.report("replays run of 8 x (n - 1)", await self.csr.read32(regs.REPLAYS))
+        self.report("abort with replays, cycles", took)
+        self.report("abort with replays, bound", bound)
+        if took > bound:
+            raise TestFailure(f"abort with replays in flight took {took} cycles, bound {bound}")
         await self.settle()
         await self.free_all([1, 2])
 
