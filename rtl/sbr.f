@@ -16,7 +16,9 @@ rtl/sbr_ingress.sv
 rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv
 rtl/sbr_free_list.sv
+rtl/sbr_park_dir.sv
 rtl/sbr_slot_alloc.sv
+rtl/sbr_replay_pick.sv
 rtl/sbr_tracker.sv
 rtl/sbr_copy_queue.sv
 rtl/sbr_notify_queue.sv
@@ -25,6 +27,7 @@ rtl/sbr_cmd_park.sv
 rtl/sbr_cmd_walker.sv
 rtl/sbr_cmd_engine.sv
 rtl/sbr_accum_lanes.sv
+rtl/sbr_replay_read.sv
 rtl/sbr_accum_ctrl.sv
 rtl/sbr_accum.sv
 rtl/sbr_agg_buffer.sv
@@ -32,6 +35,7 @@ rtl/sbr_result_pick.sv
 rtl/sbr_packet_buffer.sv
 rtl/sbr_result_errors.sv
 rtl/sbr_result_pack.sv
+rtl/sbr_result_start.sv
 rtl/sbr_result_builder.sv
 rtl/sbr_egress_sched.sv
 rtl/sbr_counters.sv

@@ -5,12 +5,13 @@
 module sbr_accum
   import sbr_pkg::*;
 #(
-    parameter sbr_cfg_t CFG        = SBR_CFG,
-    parameter type      decision_t = sbr_pkg::decision_t,
-    parameter type      pending_t  = sbr_pkg::pending_t,
-    parameter type      slot_ref_t = sbr_pkg::slot_ref_t,
-    parameter type      buf_addr_t = sbr_pkg::buf_addr_t,
-    parameter type      cnt_evt_t  = sbr_pkg::cnt_evt_t
+    parameter sbr_cfg_t CFG          = SBR_CFG,
+    parameter type      decision_t   = sbr_pkg::decision_t,
+    parameter type      pending_t    = sbr_pkg::pending_t,
+    parameter type      slot_ref_t   = sbr_pkg::slot_ref_t,
+    parameter type      buf_addr_t   = sbr_pkg::buf_addr_t,
+    parameter type      cnt_evt_t    = sbr_pkg::cnt_evt_t,
+    parameter type      replay_end_t = sbr_pkg::replay_end_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -43,6 +44,22 @@ module sbr_accum
     output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_wr_data,
     output logic      [       CFG.STREAM_BITS/16-1:0] rmw_wr_poison,
 
+    // Buffer parking reads
+    output logic                                      rep_rd_valid,
+    output buf_addr_t                                 rep_rd_addr,
+    input  logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rep_rd_data,
+    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_sbe,
+    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_ded,
+
+    // Result read offsets held by the replay reader and the builder
+    output logic [1:0] rep_offset_held,
+    input  logic [1:0] bld_offset_held,
+
+    // Replay ends to op issue
+    output logic        rend_valid,
+    input  logic        rend_ready,
+    output replay_end_t rend,
+
     // Completions, poison and events
     output logic      pend_valid,
     output pending_t  pend,
@@ -63,58 +80,75 @@ module sbr_accum
   logic    d_overwrite;
   logic    d_forward;
   logic    d_pad;
+  logic    d_replay;
+  logic    d_park_late;
   logic    lanes_valid;
+
+  logic [CFG.STREAM_BITS/16-1:0] x_park_sbe;
+  logic [CFG.STREAM_BITS/16-1:0] x_park_ded;
 
   // ==========================================================================
   // Control
   // ==========================================================================
 
   sbr_accum_ctrl #(
-      .CFG       (CFG),
-      .decision_t(decision_t),
-      .pending_t (pending_t),
-      .slot_ref_t(slot_ref_t),
-      .buf_addr_t(buf_addr_t),
-      .cnt_evt_t (cnt_evt_t)
+      .CFG         (CFG),
+      .decision_t  (decision_t),
+      .pending_t   (pending_t),
+      .slot_ref_t  (slot_ref_t),
+      .buf_addr_t  (buf_addr_t),
+      .cnt_evt_t   (cnt_evt_t),
+      .replay_end_t(replay_end_t)
   ) u_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase),
-      .row_valid     (row_valid),
-      .row_ready     (row_ready),
-      .row_last      (row_last),
-      .row_pad       (row_pad),
-      .row_frame_err (row_frame_err),
-      .row_high      (row_high),
-      .row_entry_last(row_entry_last),
-      .packet_retire (packet_retire),
-      .dec_valid     (dec_valid),
-      .dec           (dec),
-      .slot_gen      (slot_gen),
-      .rmw_rd_valid  (rmw_rd_valid),
-      .rmw_rd_addr   (rmw_rd_addr),
-      .rmw_wr_valid  (rmw_wr_valid),
-      .rmw_wr_addr   (rmw_wr_addr),
-      .take_issue    (take_issue),
-      .take_high     (take_high),
-      .i_valid       (i_valid),
-      .m_valid       (m_valid),
-      .d_valid       (d_valid),
-      .d_opcode      (d_opcode),
-      .d_dtype       (d_dtype),
-      .d_overwrite   (d_overwrite),
-      .d_forward     (d_forward),
-      .d_pad         (d_pad),
-      .x_sbe         (rmw_rd_sbe),
-      .x_ded         (rmw_rd_ded),
-      .w_poison      (rmw_wr_poison),
-      .pend_valid    (pend_valid),
-      .pend          (pend),
-      .poison_valid  (poison_valid),
-      .poison_ready  (poison_ready),
-      .poison_ref    (poison_ref),
-      .evt_valid     (evt_valid),
-      .evt           (evt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_last       (row_last),
+      .row_pad        (row_pad),
+      .row_frame_err  (row_frame_err),
+      .row_high       (row_high),
+      .row_entry_last (row_entry_last),
+      .packet_retire  (packet_retire),
+      .dec_valid      (dec_valid),
+      .dec            (dec),
+      .slot_gen       (slot_gen),
+      .rmw_rd_valid   (rmw_rd_valid),
+      .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_wr_valid   (rmw_wr_valid),
+      .rmw_wr_addr    (rmw_wr_addr),
+      .rep_rd_valid   (rep_rd_valid),
+      .rep_rd_addr    (rep_rd_addr),
+      .rep_offset_held(rep_offset_held),
+      .bld_offset_held(bld_offset_held),
+      .rend_valid     (rend_valid),
+      .rend_ready     (rend_ready),
+      .rend           (rend),
+      .take_issue     (take_issue),
+      .take_high      (take_high),
+      .i_valid        (i_valid),
+      .m_valid        (m_valid),
+      .d_valid        (d_valid),
+      .d_opcode       (d_opcode),
+      .d_dtype        (d_dtype),
+      .d_overwrite    (d_overwrite),
+      .d_forward      (d_forward),
+      .d_pad          (d_pad),
+      .d_replay       (d_replay),
+      .d_park_late    (d_park_late),
+      .x_sbe          (rmw_rd_sbe),
+      .x_ded          (rmw_rd_ded),
+      .x_park_sbe     (x_park_sbe),
+      .x_park_ded     (x_park_ded),
+      .w_poison       (rmw_wr_poison),
+      .pend_valid     (pend_valid),
+      .pend           (pend),
+      .poison_valid   (poison_valid),
+      .poison_ready   (poison_ready),
+      .poison_ref     (poison_ref),
+      .evt_valid      (evt_valid),
+      .evt            (evt)
   );
 
   // ==========================================================================
@@ -137,8 +171,15 @@ module sbr_accum
       .d_overwrite(d_overwrite),
       .d_forward  (d_forward),
       .d_pad      (d_pad),
+      .d_replay   (d_replay),
+      .d_park_late(d_park_late),
       .rd_data    (rmw_rd_data),
       .rd_ded     (rmw_rd_ded),
+      .park_data  (rep_rd_data),
+      .park_sbe   (rep_rd_sbe),
+      .park_ded   (rep_rd_ded),
+      .x_park_sbe (x_park_sbe),
+      .x_park_ded (x_park_ded),
       .w_valid    (lanes_valid),
       .w_data     (rmw_wr_data),
       .w_poison   (rmw_wr_poison)
