@@ -316,10 +316,14 @@ class ChildOrderRun(Traffic):
         self.report("cycles measured", cycle_now() - first_cycle)
         self.report("cycles with tvalid high", offered)
         self.report("packets measured", ingress.accepted - first_packet)
+        # parked contributions whose replay had not been accepted when the window closed
+        owed = await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
+        self.report("replays owed at the end of the window", owed)
         for job in jobs:
             while not job.done.is_set():
                 await self.cycles(200)
         await self.settle()
+        self.whole_run_rate(total)
 
         problems = self.rate_problems(acceptance)
         worst = self.latency_figures()
@@ -344,6 +348,13 @@ class ChildOrderRun(Traffic):
         problems += await self.park_problems(groups * self.chunks * (children - 1))
         if problems:
             raise TestFailure("; ".join(problems))
+
+    def whole_run_rate(self, packets):
+        """Contribution beats per cycle from the first header to the last result beat."""
+        first = self.env.ingress.headers[0][0]
+        last = max(packet.note["end"] for packet in self.seen(kind="down"))
+        beats = packets * (1 + self.config.rows)
+        self.report("whole run, contribution beats per cycle", round(beats / (last - first), 4))
 
     def latency_figures(self):
         latencies = [latency for latency, _g, _s in self.chunk_latency.latencies]
