@@ -1411,8 +1411,30 @@ class ReplaysCutShort(ChildOrderReview):
 
     # the poisons and expiries make more records than the event queue holds
     check_events = False
+    # REPLAYS is checked phase by phase in the body, because the model leaves the replay
+    # count of the expiry phase open
+    unmodelled = ("REPLAYS",)
     data_seed = 2600
     timeout_cycles = 250_000
+
+    async def phase_replays(self, label, possible, modelled=True):
+        """Replays of one phase against the parked entries that had their turn, and
+        against the model's bounds where the model gives them."""
+        replays = await self.csr.read32(regs.REPLAYS)
+        low, high = self.model.counters.bounds("replays")
+        done, (low_before, high_before) = replays - self.replays, self.bounds
+        self.replays, self.bounds = replays, (low, high)
+        self.report(f"replays in the {label} phase", done)
+        self.report(f"replays possible in the {label} phase", possible)
+        if done > possible:
+            self.defer(f"{label}: {done} replays, more than the {possible} parked entries "
+                       "that had their turn")
+        if modelled:
+            self.report(f"model's replays in the {label} phase",
+                        f"{low - low_before}..{high - high_before}")
+            if not low - low_before <= done <= high - high_before:
+                self.defer(f"{label}: {done} replays, model {low - low_before}.."
+                           f"{high - high_before}")
 
     async def body(self):
         cfg = self.config
@@ -1422,7 +1444,8 @@ class ReplaysCutShort(ChildOrderReview):
         seqs = list(range(chunks))
         rng = np.random.default_rng(self.data_seed)
         parks = 0
-        possible = 0
+        self.replays = await self.csr.read32(regs.REPLAYS)
+        self.bounds = self.model.counters.bounds("replays")
 
         # poison: the first replay of every chunk reads a parked double-bit error
         group = 1
@@ -1437,11 +1460,11 @@ class ReplaysCutShort(ChildOrderReview):
         await self.drained(100)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 1)
         await self.drained(400)
         await self.settle()
         self.check_aborted(group, seqs, regs.NT_POISON)
         await self.expect_free(cfg.slots, "after the poisoned chunks")
+        await self.phase_replays("poison", chunks * (children - 1))
 
         # expiry: the last child never comes, the replays run into the deadlines
         group = 2
@@ -1457,11 +1480,11 @@ class ReplaysCutShort(ChildOrderReview):
         await self.until(start + (acc - 1) * TICK - burst - 64)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 2)
         await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
         await self.settle()
         self.check_aborted(group, seqs, regs.NT_TIMEOUT)
         await self.expect_free(cfg.slots, "after the expired chunks")
+        await self.phase_replays("expiry", chunks * (children - 2), modelled=False)
 
         # abort: pushed once every child 0 is in
         group = 3
@@ -1471,7 +1494,6 @@ class ReplaysCutShort(ChildOrderReview):
         await self.drained(100)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 2)
         await self.drained(0)
         _command, took = await self.timed_command(regs.CMD_ABORT, group, completions=1)
         self.report("abort during replays, cycles", took)
@@ -1480,14 +1502,8 @@ class ReplaysCutShort(ChildOrderReview):
         if self.raw_of(group):
             raise TestFailure("the aborted group sent a packet")
         await self.expect_free(cfg.slots, "after the abort")
-
-        # every replay that ran is one parked entry folded
-        replays = await self.csr.read32(regs.REPLAYS)
-        self.report("replays possible had nothing cut them short", possible)
+        await self.phase_replays("abort", chunks * (children - 2))
         await self.park_counts(parks)
-        if replays > possible:
-            raise TestFailure(f"REPLAYS {replays}, more than the {possible} parked entries "
-                              "that had their turn")
 
     async def quiesce(self):
         # The model cannot say how many replays of a chunk run before its expiry, so it
