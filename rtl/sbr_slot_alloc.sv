@@ -130,10 +130,12 @@ module sbr_slot_alloc
   assign read_group = g2a_valid ? op.group : GROUP_W'(drain_group);
   assign grp_rd_group = read_group;
 
-  // The op two cycles ahead writes the group state in this cycle
-  assign state_fwd = grp_wr_valid && (grp_wr_group == read_group);
+  // A drainer release can follow an op by one cycle, so it takes the group
+  // state that the op writes in this cycle. Ops are two cycles apart and
+  // read the table after the write.
+  assign state_fwd = drain_issue && grp_wr_valid && (grp_wr_group == read_group);
   assign state_now = state_fwd ? grp_wr_state : grp_rd_state;
-  assign ptr_now = state_fwd ? grp_wr_ptr : grp_rd_ptr;
+  assign ptr_now = grp_rd_ptr;
 
   assign cfg_active = ptr_now ? g2a.cfg1 : g2a.cfg0;
   assign window_log2 = cfg_active.window_log2;
@@ -324,12 +326,6 @@ module sbr_slot_alloc
     endcase
   end
 
-  // A drainer release read its group state a cycle before the op ahead of it
-  // decided, so it takes that op's write here
-  group_state_e dir_state_now;
-
-  assign dir_state_now = (grp_wr_valid && (grp_wr_group == dir_group)) ? grp_wr_state : dir_state;
-
   // Newest chunk at the window position. The group table read it three
   // cycles ago, so the last two writes of stage A are laid over it. Ages are
   // taken for each and chosen in the decide cycle, so the match logic does
@@ -360,7 +356,6 @@ module sbr_slot_alloc
   logic         [ GROUP_W-1:0] group_q;
   group_cfg_t                  cfg_q;
   group_state_e                state_q;
-  logic                        ptr_q;
   logic                        copy_q;
   logic         [   LAP_W-1:0] lap_q;
   logic         [MapAddrW-1:0] map_addr_q;
@@ -383,7 +378,6 @@ module sbr_slot_alloc
       group_q         <= '0;
       cfg_q           <= '0;
       state_q         <= GS_FREE;
-      ptr_q           <= 1'b0;
       copy_q          <= 1'b0;
       lap_q           <= '0;
       map_addr_q      <= '0;
@@ -400,8 +394,7 @@ module sbr_slot_alloc
       dec_drain <= dir_drain;
       if (dir_op || dir_drain) begin
         group_q <= dir_group;
-        state_q <= dir_state_now;
-        ptr_q   <= dir_ptr;
+        state_q <= dir_state;
       end
       if (dir_drain) begin
         dec_drain_entry <= dir_drain_entry;
@@ -771,13 +764,15 @@ module sbr_slot_alloc
     end
   end
 
-  // Group state write
+  // Group state write, in the directory cycle so that the group table sees
+  // it before it decides on the next command
   always_comb begin
-    grp_wr_valid = cmd_ok && (op_q.cmd.cmd != CO_QUOTA);
-    grp_wr_group = op_q.group;
-    grp_wr_state = state_q;
-    grp_wr_ptr   = ptr_q;
-    unique case (op_q.cmd.cmd)
+    grp_wr_valid = dir_op && (dir_op_q.kind == OK_CMD) && (dir_cmd_status == ST_OK) &&
+        (dir_op_q.cmd.cmd != CO_QUOTA);
+    grp_wr_group = dir_op_q.group;
+    grp_wr_state = dir_state;
+    grp_wr_ptr   = dir_ptr;
+    unique case (dir_op_q.cmd.cmd)
       CO_CREATE: begin
         grp_wr_state = GS_ACTIVE;
         grp_wr_ptr   = 1'b0;
@@ -786,13 +781,13 @@ module sbr_slot_alloc
       CO_ABORT: grp_wr_state = GS_ABORTING;
       CO_FLIP: begin
         grp_wr_state = GS_ACTIVE;
-        grp_wr_ptr   = !ptr_q;
+        grp_wr_ptr   = !dir_ptr;
       end
       CO_FREE: begin
         grp_wr_state = GS_FREE;
         grp_wr_ptr   = 1'b0;
       end
-      default: grp_wr_state = state_q;
+      default: grp_wr_state = dir_state;
     endcase
   end
 
