@@ -82,14 +82,14 @@ module sbr_free_list
   assign push      = fill_valid || hold_valid[Stages-1];
   assign push_slot = fill_valid ? fill_slot : hold_slot[Stages-1];
 
-  assign pops = HeadCountW'(pop) + HeadCountW'(pop_second);
-  assign kept = head_count - pops;
+  assign pops      = HeadCountW'(pop) + HeadCountW'(pop_second);
+  assign kept      = head_count - pops;
 
   // Heads refill from the RAM in order, or straight from the input when
   // nothing older is stored or on its way
-  assign fetch  = (stored != '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
-  assign bypass = push && (stored == '0) && !fetch_q && (32'(kept) < HeadDepth);
-  assign write  = push && !bypass;
+  assign fetch     = (stored != '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
+  assign bypass    = push && (stored == '0) && !fetch_q && (32'(kept) < HeadDepth);
+  assign write     = push && !bypass;
 
   sbr_ram_1r1w #(
       .WIDTH(SlotBits),
@@ -167,8 +167,7 @@ module sbr_free_list
       !(fill_valid && (hold_valid[Stages-1] || release_valid)));
 
   a_heads_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(head_count) + 32'(fetch_q) <= HeadDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(head_count) + 32'(fetch_q) <= HeadDepth);
 
   // Two heads whenever two slots are free and past quarantine
   a_heads_ready :

@@ -10,43 +10,43 @@ module sbr_park_dir
     localparam int GroupBits = $clog2(CFG.GROUPS),
     localparam int ChildBits = (CFG.MAX_CHILDREN > 1) ? $clog2(CFG.MAX_CHILDREN) : 1
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Directory cycle
-    input  logic                  op_read,
-    input  logic [  SlotBits-1:0] op_read_slot,
-    input  logic                  ops_near,
+    input  logic                         op_read,
+    input  logic        [  SlotBits-1:0] op_read_slot,
+    input  logic                         ops_near,
     // Decide cycle
-    input  logic                  dec_existing,
-    input  logic                  dec_alloc,
-    input  logic                  dec_ordered,
-    input  logic                  dec_open_park,
-    input  logic                  dec_replay,
-    input  logic                  dec_release,
-    input  logic [  SlotBits-1:0] dec_slot,
-    input  logic [ GroupBits-1:0] dec_group,
-    input  logic [ ChildBits-1:0] dec_child,
-    input  red_op_e               dec_opcode,
-    input  dtype_e                dec_dtype,
-    input  logic [     LEN_W-1:0] dec_length,
-    input  logic [     SEQ_W-1:0] dec_seq,
-    input  logic [CHILDREN_W-1:0] dec_children,
-    input  logic                  park_room,
-    input  logic [  SlotBits-1:0] park_head,
-    output co_verdict_e           verdict,
-    output drop_e                 verdict_drop,
-    output logic                  fold_overwrite,
-    output logic                  fold_complete,
-    output logic                  fold_replay_next,
-    output logic                  park_take,
-    output logic [  SlotBits-1:0] replay_slot,
-    output logic                  release_drains,
+    input  logic                         dec_existing,
+    input  logic                         dec_alloc,
+    input  logic                         dec_ordered,
+    input  logic                         dec_open_park,
+    input  logic                         dec_replay,
+    input  logic                         dec_release,
+    input  logic        [  SlotBits-1:0] dec_slot,
+    input  logic        [ GroupBits-1:0] dec_group,
+    input  logic        [ ChildBits-1:0] dec_child,
+    input  red_op_e                      dec_opcode,
+    input  dtype_e                       dec_dtype,
+    input  logic        [     LEN_W-1:0] dec_length,
+    input  logic        [     SEQ_W-1:0] dec_seq,
+    input  logic        [CHILDREN_W-1:0] dec_children,
+    input  logic                         park_room,
+    input  logic        [  SlotBits-1:0] park_head,
+    output co_verdict_e                  verdict,
+    output drop_e                        verdict_drop,
+    output logic                         fold_overwrite,
+    output logic                         fold_complete,
+    output logic                         fold_replay_next,
+    output logic                         park_take,
+    output logic        [  SlotBits-1:0] replay_slot,
+    output logic                         release_drains,
     // Drainer releases, taken by stage A in cycles without an op
-    output logic                  drain_valid,
-    output logic                  drain_entry,
-    output logic [  SlotBits-1:0] drain_slot,
-    output logic [ GroupBits-1:0] drain_group,
-    input  logic                  drain_issue
+    output logic                         drain_valid,
+    output logic                         drain_entry,
+    output logic        [  SlotBits-1:0] drain_slot,
+    output logic        [ GroupBits-1:0] drain_group,
+    input  logic                         drain_issue
 );
 
   // --------------------------------------------------------------------------
@@ -152,15 +152,15 @@ module sbr_park_dir
   always_comb begin
     row_next = row;
     if (dec_alloc) begin
-      row_next.ordered   = dec_ordered;
-      row_next.cursor    = (dec_ordered && (child == '0)) ? CursorW'(1) : '0;
-      row_next.count     = CursorW'(dec_children);
-      row_next.opcode    = dec_opcode;
-      row_next.dtype     = dec_dtype;
-      row_next.length    = dec_length;
-      row_next.seq       = dec_seq;
-      row_next.parked    = '0;
-      row_next.park_slot = {Children{park_head}};
+      row_next.ordered       = dec_ordered;
+      row_next.cursor        = (dec_ordered && (child == '0)) ? CursorW'(1) : '0;
+      row_next.count         = CursorW'(dec_children);
+      row_next.opcode        = dec_opcode;
+      row_next.dtype         = dec_dtype;
+      row_next.length        = dec_length;
+      row_next.seq           = dec_seq;
+      row_next.parked        = '0;
+      row_next.park_slot     = {Children{park_head}};
       row_next.parked[child] = dec_open_park;
     end else if (fold) begin
       row_next.cursor = child_next;
@@ -210,16 +210,16 @@ module sbr_park_dir
   // Drainer
   // ==========================================================================
 
-  logic                                 current_valid;
-  drain_req_t                           current;
-  logic                                 row_loaded;
-  logic                                 row_reading;
-  logic                                 drain_read;
-  logic       [Children-1:0]            left;
-  logic       [Children-1:0][SlotBits-1:0] left_slot;
-  logic       [ChildBits-1:0]           pick;
+  logic                                     current_valid;
+  drain_req_t                               current;
+  logic                                     row_loaded;
+  logic                                     row_reading;
+  logic                                     drain_read;
+  logic       [ Children-1:0]               left;
+  logic       [ Children-1:0][SlotBits-1:0] left_slot;
+  logic       [ChildBits-1:0]               pick;
 
-  assign fifo_pop = !current_valid && !fifo_empty;
+  assign fifo_pop   = !current_valid && !fifo_empty;
 
   // The row is read once, in a cycle that no op spends on the directory
   assign drain_read = current_valid && !row_loaded && !row_reading && !ops_near;
@@ -322,8 +322,7 @@ module sbr_park_dir
   end
 
   a_one_dir_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({dir_write, op_read, drain_read}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({dir_write, op_read, drain_read}));
 
   a_drain_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) release_drains |-> !fifo_full);
@@ -346,8 +345,7 @@ module sbr_park_dir
       dec_alloc |-> (dec_children != '0) && (32'(dec_children) <= Children));
 
   a_row_read_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_reading |-> !dir_write);
+  assert property (@(posedge clk) disable iff (!rst_n) row_reading |-> !dir_write);
 
   a_drain_known :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !$isunknown(

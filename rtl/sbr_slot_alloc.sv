@@ -330,14 +330,14 @@ module sbr_slot_alloc
   // cycles ago, so the last two writes of stage A are laid over it. Ages are
   // taken for each and chosen in the decide cycle, so the match logic does
   // not sit in front of the carry chain.
-  logic               fwd_valid     [2];
-  logic [GROUP_W-1:0] fwd_group     [2];
-  logic               fwd_all       [2];
-  logic [  POS_W-1:0] fwd_pos       [2];
-  logic               fwd_set       [2];
-  logic [  SEQ_W-1:0] fwd_seq       [2];
-  logic               dir_fwd_hit   [2];
-  logic [  SEQ_W-1:0] dir_fwd_age   [2];
+  logic               fwd_valid        [2];
+  logic [GROUP_W-1:0] fwd_group        [2];
+  logic               fwd_all          [2];
+  logic [  POS_W-1:0] fwd_pos          [2];
+  logic               fwd_set          [2];
+  logic [  SEQ_W-1:0] fwd_seq          [2];
+  logic               dir_fwd_hit      [2];
+  logic [  SEQ_W-1:0] dir_fwd_age      [2];
   logic               dir_newest_valid;
 
   always_comb begin
@@ -364,8 +364,8 @@ module sbr_slot_alloc
   logic                        ref_gen_match_q;
   status_e                     cmd_status;
   logic                        newest_valid_q;
-  logic                        fwd_hit_q     [2];
-  logic         [   SEQ_W-1:0] fwd_age_q     [2];
+  logic                        fwd_hit_q       [2];
+  logic         [   SEQ_W-1:0] fwd_age_q       [2];
   logic         [   SEQ_W-1:0] table_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,8 +487,9 @@ module sbr_slot_alloc
   logic room_one;
   logic room_two;
 
-  assign ordered_open = cfg_q.child_order && !op_q.hdr.result &&
-      is_ordered_sum(op_q.hdr.opcode, op_q.hdr.dtype);
+  assign ordered_open = cfg_q.child_order && !op_q.hdr.result && is_ordered_sum(
+      op_q.hdr.opcode, op_q.hdr.dtype
+  );
   assign open_park = ordered_open && (op_q.hdr.child != '0);
   assign room_one = (usage.used < usage.quota) && head_valid;
   assign room_two = (32'(usage.used) + 2 <= 32'(usage.quota)) && second_valid;
@@ -587,21 +588,21 @@ module sbr_slot_alloc
   // Decide cycle: parking directory
   // ==========================================================================
 
-  co_verdict_e         dir_verdict;
-  drop_e               verdict_drop;
-  logic                fold_overwrite;
-  logic                fold_complete;
-  logic                fold_replay_next;
-  logic                park_take;
-  logic [SlotBits-1:0] replay_slot;
-  logic                release_drains;
-  logic                existing;
-  logic [SlotBits-1:0] chunk_slot;
-  logic [SlotBits-1:0] park_head;
+  co_verdict_e                dir_verdict;
+  drop_e                      verdict_drop;
+  logic                       fold_overwrite;
+  logic                       fold_complete;
+  logic                       fold_replay_next;
+  logic                       park_take;
+  logic        [SlotBits-1:0] replay_slot;
+  logic                       release_drains;
+  logic                       existing;
+  logic        [SlotBits-1:0] chunk_slot;
+  logic        [SlotBits-1:0] park_head;
 
-  assign existing = is_hdr && use_owned && !op_q.hdr.result;
+  assign existing   = is_hdr && use_owned && !op_q.hdr.result;
   assign chunk_slot = alloc ? head_slot : (is_hdr ? own.slot : ref_slot);
-  assign park_head = alloc ? second_slot : head_slot;
+  assign park_head  = alloc ? second_slot : head_slot;
 
   sbr_park_dir #(
       .CFG(CFG)
@@ -771,7 +772,7 @@ module sbr_slot_alloc
         (dir_op_q.cmd.cmd != CO_QUOTA);
     grp_wr_group = dir_op_q.group;
     grp_wr_state = dir_state;
-    grp_wr_ptr   = dir_ptr;
+    grp_wr_ptr = dir_ptr;
     unique case (dir_op_q.cmd.cmd)
       CO_CREATE: begin
         grp_wr_state = GS_ACTIVE;
@@ -859,9 +860,9 @@ module sbr_slot_alloc
   );
 
   // Read in the directory cycle, written in the decide cycle
-  logic                 usage_we;
-  logic [GroupBits-1:0] usage_wr_addr;
-  usage_t               usage_wdata;
+  logic                   usage_we;
+  logic   [GroupBits-1:0] usage_wr_addr;
+  usage_t                 usage_wdata;
 
   always_comb begin
     usage_we      = usage_write;
@@ -1094,17 +1095,17 @@ module sbr_slot_alloc
     SH_DRAIN
   } shadow_e;
 
-  shadow_e           shadow      [CFG.SLOTS];
-  int unsigned       owned_count;
-  int unsigned       parked_count;
-  int unsigned       replay_count;
-  int unsigned       drain_count;
-  int unsigned       free_count;
-  int                used_total;
-  logic              replay_take;
-  logic              chunk_drained;
+  shadow_e     shadow        [CFG.SLOTS];
+  int unsigned owned_count;
+  int unsigned parked_count;
+  int unsigned replay_count;
+  int unsigned drain_count;
+  int unsigned free_count;
+  int          used_total;
+  logic        replay_take;
+  logic        chunk_drained;
 
-  assign replay_take = is_replay && (verdict == CV_REPLAY);
+  assign replay_take   = is_replay && (verdict == CV_REPLAY);
   assign chunk_drained = dec_drain && !dec_drain_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin

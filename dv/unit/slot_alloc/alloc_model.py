@@ -13,7 +13,11 @@ GEN_MOD = 256
 # Codes
 # ----------------------------------------------------------------------------
 
-OK_NOP, OK_HDR, OK_ACK, OK_RELEASE, OK_SENT, OK_POISON, OK_EXPIRE, OK_CMD, OK_WALK = range(9)
+(OK_NOP, OK_HDR, OK_ACK, OK_RELEASE, OK_SENT, OK_POISON, OK_EXPIRE, OK_CMD, OK_WALK,
+ OK_REPLAY, OK_PREL) = range(11)
+CV_NONE, CV_FOLD, CV_PARK, CV_OPEN_PARK, CV_REPLAY, CV_DROP = range(6)
+RED_SUM, RED_MIN, RED_MAX = range(3)
+DT_FP32, DT_BF16, DT_FP16, DT_INT32 = range(4)
 CO_CREATE, CO_MODIFY, CO_RETIRE, CO_ABORT, CO_QUOTA, CO_FLIP, CO_FREE = range(7)
 WALK_ABORT, WALK_CLEAR = 0, 1
 GS_FREE, GS_ACTIVE, GS_DRAINING, GS_ABORTING = range(4)
@@ -33,6 +37,8 @@ DROP = {
     "STALE_CHUNK": 14,
     "RESULT_AT_ROOT": 15,
     "RESULT_UNEXPECTED": 16,
+    "DUPLICATE": 13,
+    "MISMATCH": 17,
 }
 
 # ----------------------------------------------------------------------------
@@ -46,6 +52,7 @@ class GroupCfg:
     children: int = 1
     window_log2: int = 0
     is_root: int = 1
+    child_order: int = 0
 
 
 @dataclass
@@ -84,6 +91,30 @@ class Expect:
     release: int | None = None
     idle: int | None = None
     rsp: dict | None = None
+    verdict: int = CV_NONE
+    overwrite: bool = False
+    complete: bool = False
+    replay_next: bool = False
+    park_valid: bool = False
+    park_slot: int = 0
+    park_gen: int = 0
+
+
+@dataclass
+class DirRow:
+    """Parking directory row of one chunk slot."""
+
+    ordered: bool
+    cursor: int
+    count: int
+    opcode: int
+    dtype: int
+    length: int
+    seq: int
+    parked: dict = field(default_factory=dict)
+
+    def live(self):
+        return self.ordered and self.cursor < self.count
 
 
 class AllocModel:
@@ -106,6 +137,20 @@ class AllocModel:
         self.held = deque()
         self.gen = [0] * slots
         self.owner = {}
+        # Parking directory, parked and replay-held slots, drain FIFO and drainer
+        self.dir = {}
+        self.parked = set()
+        self.replay_held = set()
+        self.drain_fifo = deque()
+        self.drain_current = None
+        self.drain_loaded = False
+        self.drain_reading = False
+        self.drain_left = []
+        self.draining = set()
+        self.op_cycles = set()
+        self.drain_idle = {}
+        self.drained = 0
+        self.advanced = -1
 
     # ------------------------------------------------------------------ map
 
@@ -130,8 +175,65 @@ class AllocModel:
 
     # ------------------------------------------------------------------ ops
 
+    # --------------------------------------------------------------- drainer
+
+    def advance(self, until):
+        """Runs the drainer through read cycle `until` (ops enter the read
+        cycle two cycles after issue). A drainer release entering the read
+        cycle at x acts as an op issued at x - 2."""
+        while self.advanced < until:
+            x = self.advanced + 1
+            self.advanced = x
+            op_here = x in self.op_cycles
+            ops_near = (x - 1) in self.op_cycles or (x - 2) in self.op_cycles
+            visible = bool(self.drain_fifo) and self.drain_fifo[0][0] <= x
+            pop = self.drain_current is None and visible
+            read = (self.drain_current is not None and not self.drain_loaded
+                    and not self.drain_reading and not ops_near)
+            issue = self.drain_current is not None and self.drain_loaded and not op_here
+            if self.drain_reading:
+                chunk = self.drain_current[0]
+                self.drain_loaded = True
+                self.drain_left = sorted(self.dir[chunk].parked.items())
+            self.drain_reading = read
+            if issue:
+                chunk, group = self.drain_current
+                if self.drain_left:
+                    _, slot = self.drain_left.pop(0)
+                    self.drain_release(x, slot, group)
+                else:
+                    self.settle(x - 2)
+                    self.held.append((x - 2 + self.quarantine, chunk))
+                    self.draining.remove(chunk)
+                    self.drain_current = None
+            if pop:
+                _, chunk, group = self.drain_fifo.popleft()
+                self.drain_current = (chunk, group)
+                self.drain_loaded = False
+
+    def drain_release(self, x, slot, group):
+        self.settle(x - 2)
+        entry = self.groups[group]
+        assert slot in self.parked
+        self.parked.remove(slot)
+        self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
+        self.held.append((x - 2 + self.quarantine, slot))
+        entry.used -= 1
+        assert entry.used >= 0
+        self.drained += 1
+        if entry.used == 0 and entry.state in (GS_DRAINING, GS_ABORTING):
+            self.drain_idle[x + 3] = group
+
+    def drain_busy(self):
+        return bool(self.drain_fifo) or self.drain_current is not None
+
+    # ------------------------------------------------------------------ ops
+
     def apply(self, cycle, op):
+        self.advance(cycle + 1)
+        self.op_cycles.add(cycle + 2)
         self.settle(cycle)
+        self.cycle_now = cycle
         kind = op["kind"]
         if kind == OK_HDR:
             return self.header(op)
@@ -141,6 +243,10 @@ class AllocModel:
             return self.walk(op)
         if kind == OK_CMD:
             return self.command(op)
+        if kind == OK_REPLAY:
+            return self.replay(op)
+        if kind == OK_PREL:
+            return self.park_release(op)
         return Expect(kind=kind)
 
     def header(self, op):
@@ -211,6 +317,7 @@ class AllocModel:
                 out.late_mark = own.mark if step == 0 else MARK_STALE
         elif step == 0:
             self.use_existing(out, own.slot)
+            self.ordered_contribution(out, op, own.slot)
         elif 1 <= step <= 7:
             out.drop = DROP["NO_SLOT"]
         else:
@@ -218,22 +325,117 @@ class AllocModel:
             out.late_mark = MARK_STALE
 
         if want:
+            ordered = (cfg.child_order and op.get("opcode", RED_SUM) == RED_SUM
+                       and op.get("dtype", DT_FP32) != DT_INT32)
+            open_park = ordered and op["child"] != 0
+            need = 2 if open_park else 1
             if entry.state == GS_DRAINING:
                 out.drop = DROP["DRAINING"]
-            elif entry.used >= entry.quota or not self.free:
+            elif entry.used + need > entry.quota or len(self.free) < need:
                 out.drop = DROP["NO_SLOT"]
+                if open_park:
+                    out.verdict = CV_DROP
             else:
-                slot = self.free.popleft()
-                assert slot not in self.owner
-                self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
+                slot = self.take()
                 own.state, own.slot, own.lap, own.mark = OWNED, slot, lap, MARK_NONE
-                entry.used += 1
+                entry.used += need
                 if newest is None or 1 <= (seq - newest) % SEQ_MOD < SEQ_MOD // 2:
                     entry.newest[pos] = seq
                 self.owner[slot] = (group, seq)
                 out.slot_valid = out.alloc_new = True
                 out.slot = slot
                 out.gen = self.gen[slot]
+                row = DirRow(ordered=bool(ordered), cursor=0, count=cfg.children,
+                             opcode=op.get("opcode", RED_SUM), dtype=op.get("dtype", DT_FP32),
+                             length=op.get("length", 64), seq=seq)
+                self.dir[slot] = row
+                if ordered and not open_park:
+                    row.cursor = 1
+                    out.verdict = CV_FOLD
+                    out.overwrite = True
+                    out.complete = cfg.children == 1
+                elif open_park:
+                    park = self.take()
+                    self.parked.add(park)
+                    row.parked[op["child"]] = park
+                    out.verdict = CV_OPEN_PARK
+                    out.park_valid = True
+                    out.park_slot = park
+                    out.park_gen = self.gen[park]
+        return out
+
+    def take(self):
+        slot = self.free.popleft()
+        assert slot not in self.owner and slot not in self.parked
+        self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
+        return slot
+
+    def ordered_contribution(self, out, op, slot):
+        """Fold, park or drop of a contribution to an ordered chunk."""
+        row = self.dir.get(slot)
+        if op["result"] or row is None or not row.live() or row.seq != op["seq"]:
+            return
+        child = op["child"]
+        entry = self.groups[op["group"]]
+        if (row.opcode, row.dtype, row.length) != (op.get("opcode", RED_SUM),
+                                                    op.get("dtype", DT_FP32),
+                                                    op.get("length", 64)):
+            out.verdict, out.drop = CV_DROP, DROP["MISMATCH"]
+        elif child < row.cursor or child in row.parked:
+            out.verdict, out.drop = CV_DROP, DROP["DUPLICATE"]
+        elif child == row.cursor:
+            out.verdict = CV_FOLD
+            out.overwrite = child == 0
+            row.cursor = child + 1
+            out.complete = row.cursor == row.count
+            out.replay_next = row.cursor in row.parked
+        elif entry.used < entry.quota and self.free:
+            park = self.take()
+            self.parked.add(park)
+            row.parked[child] = park
+            entry.used += 1
+            out.verdict = CV_PARK
+            out.park_valid = True
+            out.park_slot = park
+            out.park_gen = self.gen[park]
+        else:
+            out.verdict, out.drop = CV_DROP, DROP["NO_SLOT"]
+
+    def replay(self, op):
+        out = Expect(kind=OK_REPLAY, verdict=CV_DROP)
+        slot, gen = op["slot"], op["gen"]
+        row = self.dir.get(slot)
+        if gen != self.gen[slot] or row is None or not row.live() or row.cursor not in row.parked:
+            return out
+        assert slot in self.owner
+        park = row.parked.pop(row.cursor)
+        self.parked.remove(park)
+        self.replay_held.add(park)
+        row.cursor += 1
+        out.verdict = CV_REPLAY
+        out.slot_valid = True
+        out.slot, out.gen = slot, gen
+        out.complete = row.cursor == row.count
+        out.replay_next = row.cursor in row.parked
+        out.park_valid = True
+        out.park_slot = park
+        out.park_gen = self.gen[park]
+        return out
+
+    def park_release(self, op):
+        out = Expect(kind=OK_PREL)
+        slot, gen = op["slot"], op["gen"]
+        if gen != self.gen[slot]:
+            return out
+        assert slot in self.replay_held, "parking slot released twice"
+        self.replay_held.remove(slot)
+        entry = self.groups[op["group"]]
+        self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
+        self.held.append((self.cycle_now + self.quarantine, slot))
+        entry.used -= 1
+        assert entry.used >= 0
+        if entry.used == 0 and entry.state in (GS_DRAINING, GS_ABORTING):
+            out.idle = op["group"]
         return out
 
     def use_existing(self, out, slot):
@@ -255,7 +457,13 @@ class AllocModel:
         entry.used -= 1
         assert entry.used >= 0
         self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
-        self.held.append((cycle + self.quarantine, slot))
+        row = self.dir.get(slot)
+        if row is not None and row.ordered and row.parked:
+            # Visible to the drainer a cycle after the decide cycle
+            self.drain_fifo.append((cycle + 5, slot, group))
+            self.draining.add(slot)
+        else:
+            self.held.append((cycle + self.quarantine, slot))
         del self.owner[slot]
         out.slot_valid = True
         out.slot = slot
@@ -360,3 +568,7 @@ class AllocModel:
 
     def counts(self):
         return len(self.free), len(self.held), len(self.owner)
+
+    def holdings(self):
+        """Slots held as parked entries, by replays and as draining chunks."""
+        return len(self.parked), len(self.replay_held), len(self.draining)

@@ -16,6 +16,7 @@ GROUP_CFG = [
     ("acc_timeout", 16),
     ("wait_timeout", 16),
     ("resend_interval", 16),
+    ("child_order", 1),
 ]
 
 HDR_REQ = [
@@ -79,6 +80,13 @@ A2T = [
     ("ack_slot", 10),
     ("ack_gen", 8),
     ("late_mark", 3),
+    ("co_verdict", 3),
+    ("co_overwrite", 1),
+    ("co_complete", 1),
+    ("co_replay_next", 1),
+    ("park_valid", 1),
+    ("park_slot", 10),
+    ("park_gen", 8),
 ]
 
 CMD_RSP = [

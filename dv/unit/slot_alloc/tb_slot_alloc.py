@@ -5,7 +5,7 @@
 import os
 import random
 import sys
-from collections import Counter
+from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
@@ -19,7 +19,9 @@ from alloc_model import (  # noqa: E402
     CO_ABORT, CO_CREATE, CO_FLIP, CO_FREE, CO_MODIFY, CO_QUOTA, CO_RETIRE, DROP,
     GS_ACTIVE, GS_FREE, MARK_EXPIRED, MARK_FRAMING, MARK_NONE, MARK_POISON, MARK_STALE,
     MARK_TIMEOUT,
-    OK_ACK, OK_CMD, OK_HDR, OK_RELEASE, OK_SENT, OK_WALK, SEQ_MOD,
+    OK_ACK, OK_CMD, OK_HDR, OK_PREL, OK_RELEASE, OK_REPLAY, OK_SENT, OK_WALK, SEQ_MOD,
+    CV_DROP, CV_FOLD, CV_NONE, CV_OPEN_PARK, CV_PARK, CV_REPLAY, DT_BF16, DT_FP32, DT_INT32,
+    RED_MAX, RED_SUM,
     ST_BAD_ARG, ST_BAD_STATE, ST_OK, WALK_ABORT, WALK_CLEAR, AllocModel, GroupCfg)
 
 QUARANTINE_CYCLES = 16
@@ -35,12 +37,22 @@ SEED = 0x51A7
 
 def cfg_fields(cfg):
     return {"epoch": cfg.epoch, "children": cfg.children, "window_log2": cfg.window_log2,
-            "is_root": cfg.is_root, "mcast_group": 0x2A, "acc_timeout": 7}
+            "is_root": cfg.is_root, "mcast_group": 0x2A, "acc_timeout": 7,
+            "child_order": cfg.child_order}
 
 
-def hdr_op(group, seq, epoch, child=0, result=0):
+def hdr_op(group, seq, epoch, child=0, result=0, opcode=RED_SUM, dtype=DT_BF16, length=64):
     return {"kind": OK_HDR, "group": group, "seq": seq % SEQ_MOD, "epoch": epoch,
-            "child": child, "result": result}
+            "child": child, "result": result, "opcode": opcode, "dtype": dtype,
+            "length": length}
+
+
+def replay_op(group, slot, gen):
+    return {"kind": OK_REPLAY, "group": group, "slot": slot, "gen": gen, "mark": 0}
+
+
+def prel_op(group, slot, gen):
+    return {"kind": OK_PREL, "group": group, "slot": slot, "gen": gen, "mark": 0}
 
 
 def release_op(group, seq, slot, gen, mark=MARK_NONE):
@@ -63,8 +75,9 @@ def op_fields(op):
     if op["kind"] in (OK_HDR, OK_RELEASE):
         fields["hdr"] = {"group": op["group"], "epoch": op.get("epoch", 0), "seq": op["seq"],
                          "child": op.get("child", 0), "result": op.get("result", 0),
-                         "length": 64, "src_port": 3}
-    if op["kind"] == OK_RELEASE:
+                         "opcode": op.get("opcode", RED_SUM), "dtype": op.get("dtype", DT_BF16),
+                         "length": op.get("length", 64), "src_port": 3}
+    if op["kind"] in (OK_RELEASE, OK_REPLAY, OK_PREL):
         fields["target"] = {"slot": op["slot"], "gen": op["gen"], "mark": op["mark"]}
     if op["kind"] in (OK_CMD, OK_WALK):
         fields["cmd"] = {"cmd": op["cmd"], "tag": op.get("tag", 0),
@@ -94,6 +107,9 @@ class Bench:
         self.cycle = 0
         self.last_issue = -100
         self.pending = {}
+        self.history = deque(maxlen=24)
+        self.full_history = []
+        self.debug_log = deque(maxlen=6)
         self.checked = 0
         self.seen = Counter()
         self.model = None
@@ -132,6 +148,12 @@ class Bench:
     # -------------------------------------------------------------- cycles
 
     async def tick(self):
+        if os.environ.get("SBR_ALLOC_DEBUG") and (self.cycle + 1) in self.pending:
+            u = self.dut.u_alloc
+            self.debug_log.append((self.cycle, {name: int(getattr(u, name).value) for name in (
+                "age_stale", "newest_valid_q", "lap_q", "table_age_q", "copy_q", "map_addr_q")},
+                [int(x.value) for x in u.fwd_hit_q], [int(x.value) for x in u.fwd_age_q]))
+        self.model.advance(self.cycle + 1)
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         self.dut.g2a_valid.value = 0
@@ -152,24 +174,53 @@ class Bench:
         self.dut.g2a_valid.value = 1
         expect = self.model.apply(self.cycle, op)
         self.pending[self.cycle + LATENCY] = (op, expect, active)
+        self.history.append((self.cycle, op, expect))
+        if os.environ.get("SBR_ALLOC_DEBUG"):
+            self.full_history.append((self.cycle, op, expect))
         self.last_issue = self.cycle
         await self.tick()
         return expect
 
     async def settle(self):
-        while self.pending:
+        while self.pending or self.model.drain_busy() or self.model.drain_idle:
             await self.tick()
         await self.tick()
 
     # ------------------------------------------------------------- checks
 
     def check_outputs(self):
+        try:
+            self.compare_outputs()
+        except AssertionError:
+            for cycle, op, expect in self.history:
+                self.dut._log.error("issued at %d: %s -> %s", cycle, op, expect)
+            if os.environ.get("SBR_ALLOC_DEBUG"):
+                group = int(os.environ["SBR_ALLOC_DEBUG"])
+                self.dut._log.error("group %s: %s", group, self.model.groups[group])
+                for item in self.debug_log:
+                    self.dut._log.error("internal %s", item)
+                for key, row in self.model.map.items():
+                    if key[0] == group:
+                        self.dut._log.error("map %s: %s", key, row)
+                for item in self.full_history:
+                    if item[1]["group"] == group:
+                        self.dut._log.error("op %s", item)
+            raise
+
+    def compare_outputs(self):
         dut = self.dut
         entry = self.pending.pop(self.cycle, None)
+        drain_idle = self.model.drain_idle.pop(self.cycle, None)
+        if drain_idle is not None:
+            assert int(dut.idle_valid.value) == 1, f"cycle {self.cycle}: idle after drain"
+            assert int(dut.idle_group.value) == drain_idle, f"cycle {self.cycle}: idle group"
+            self.seen["drain_idle"] += 1
         a2t_valid = int(dut.a2t_valid.value)
         release_valid = int(dut.release_valid.value)
         rsp_valid = int(dut.cmd_rsp_valid.value)
         idle_valid = int(dut.idle_valid.value)
+        if drain_idle is not None:
+            idle_valid = 0
         if entry is None:
             assert (a2t_valid, release_valid, rsp_valid, idle_valid) == (0, 0, 0, 0), \
                 f"cycle {self.cycle}: output with no op due"
@@ -184,7 +235,7 @@ class Bench:
             assert got["cfg"] == layout.unpack(layout.GROUP_CFG,
                                                layout.pack(layout.GROUP_CFG, active)), \
                 f"{where}: active configuration"
-        assert got["drop"] == exp.drop, f"{where}: drop {got['drop']} want {exp.drop}"
+        assert got["drop"] == exp.drop, f"{where}: drop {got['drop']} want {exp.drop}, got {got}"
         assert got["slot_valid"] == int(exp.slot_valid), f"{where}: slot_valid"
         assert got["alloc_new"] == int(exp.alloc_new), f"{where}: alloc_new"
         if exp.slot_valid:
@@ -195,6 +246,16 @@ class Bench:
             assert (got["ack_slot"], got["ack_gen"]) == (exp.ack_slot, exp.ack_gen), \
                 f"{where}: ack {got['ack_slot']}/{got['ack_gen']}"
         assert got["late_mark"] == exp.late_mark, f"{where}: late mark"
+        assert got["co_verdict"] == exp.verdict, \
+            f"{where}: verdict {got['co_verdict']} want {exp.verdict}"
+        if exp.verdict in (CV_FOLD, CV_REPLAY):
+            assert (got["co_overwrite"], got["co_complete"], got["co_replay_next"]) == \
+                (int(exp.overwrite), int(exp.complete), int(exp.replay_next)), \
+                f"{where}: fold flags {got}"
+        assert got["park_valid"] == int(exp.park_valid), f"{where}: park_valid"
+        if exp.park_valid:
+            assert (got["park_slot"], got["park_gen"]) == (exp.park_slot, exp.park_gen), \
+                f"{where}: park {got['park_slot']}/{got['park_gen']}"
 
         assert release_valid == int(exp.release is not None), f"{where}: release_valid"
         if exp.release is not None:
@@ -211,6 +272,7 @@ class Bench:
 
     def tally(self, op, exp):
         kind = op["kind"]
+        self.seen[("verdict", kind, exp.verdict)] += 1
         if kind == OK_HDR:
             self.seen[("drop", exp.drop)] += 1
             self.seen["alloc"] += exp.alloc_new
@@ -235,9 +297,11 @@ class Bench:
         free = int(dut.free_slots.value)
         owned = int(dut.owned_count.value)
         model_free, model_held, model_owned = self.model.counts()
+        parked, held, draining = self.model.holdings()
         used = sum(entry.used for entry in self.model.groups)
+        assert draining == 0, "check only with the drainer idle"
         assert free + used == self.p["slots"], f"FREE_SLOTS {free} + used {used}"
-        assert owned == model_owned == used, f"owned {owned}, model {model_owned}"
+        assert owned == model_owned == used - parked - held, f"owned {owned}, model {model_owned}"
         assert free == model_free + model_held, f"FREE_SLOTS {free}"
         gens = dut.gens.value.to_unsigned()
         for slot in range(self.p["slots"]):
@@ -261,9 +325,10 @@ class Bench:
 
     # ------------------------------------------------------------ helpers
 
-    async def create(self, group, epoch, window_log2, children=4, quota=None, is_root=1):
+    async def create(self, group, epoch, window_log2, children=4, quota=None, is_root=1,
+                     child_order=0):
         cfg = GroupCfg(epoch=epoch, children=children, window_log2=window_log2,
-                       is_root=is_root)
+                       is_root=is_root, child_order=child_order)
         quota = 2 << window_log2 if quota is None else quota
         exp = await self.issue(cmd_op(group, CO_CREATE, cfg, quota, tag=group))
         assert exp.rsp["status"] == ST_OK
@@ -723,6 +788,209 @@ async def other_kinds_pass_through(dut):
         exp = await bench.issue({"kind": kind, "group": 0})
         assert not exp.slot_valid and exp.drop == 0
     assert bench.model.counts()[2] == before[2]
+    await bench.settle()
+    bench.check_counts()
+
+
+# ----------------------------------------------------------------------------
+# Child order
+# ----------------------------------------------------------------------------
+
+
+async def replay_chain(bench, group, slot):
+    """Replays the chunk's parked children in order, releasing each parking slot."""
+    results = []
+    while True:
+        exp = await bench.issue(replay_op(group, slot, bench.model.gen[slot]))
+        if exp.verdict != CV_REPLAY:
+            return results
+        results.append(exp)
+        rel = await bench.issue(prel_op(group, exp.park_slot, exp.park_gen))
+        assert rel.idle is None or bench.model.groups[group].state != GS_ACTIVE
+
+
+@cocotb.test()
+async def co_fold_in_order(dut):
+    """Children in order fold on arrival, later copies are duplicates, other shapes mismatch."""
+    bench = await start(dut)
+    cfg = await bench.create(2, epoch=5, window_log2=2, children=4, quota=8, child_order=1)
+    exp = await bench.issue(hdr_op(2, 40, cfg.epoch, child=0))
+    assert exp.alloc_new and exp.verdict == CV_FOLD and exp.overwrite and not exp.complete
+    chunk = exp.slot
+    for child in (1, 2, 3):
+        exp = await bench.issue(hdr_op(2, 40, cfg.epoch, child=child))
+        assert exp.verdict == CV_FOLD and exp.slot == chunk and not exp.overwrite
+        assert exp.complete == (child == 3)
+    # A complete chunk leaves every later contribution to the tracker
+    exp = await bench.issue(hdr_op(2, 40, cfg.epoch, child=2))
+    assert exp.verdict == CV_NONE and exp.slot_valid
+    exp = await bench.issue(hdr_op(2, 41, cfg.epoch, child=0))
+    chunk = exp.slot
+    exp = await bench.issue(hdr_op(2, 41, cfg.epoch, child=0))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["DUPLICATE"]
+    exp = await bench.issue(hdr_op(2, 41, cfg.epoch, child=1, length=128))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["MISMATCH"]
+    exp = await bench.issue(hdr_op(2, 41, cfg.epoch, child=1, dtype=DT_FP32))
+    assert exp.drop == DROP["MISMATCH"]
+    # Results, INT32 sums and min or max chunks keep the normal rules
+    exp = await bench.issue(hdr_op(2, 41, cfg.epoch, child=1, result=1))
+    assert exp.verdict == CV_NONE
+    exp = await bench.issue(hdr_op(2, 42, cfg.epoch, child=3, dtype=DT_INT32))
+    assert exp.alloc_new and exp.verdict == CV_NONE
+    exp = await bench.issue(hdr_op(2, 42, cfg.epoch, child=1, dtype=DT_INT32))
+    assert exp.verdict == CV_NONE and exp.slot_valid
+    exp = await bench.issue(hdr_op(2, 43, cfg.epoch, child=2, opcode=RED_MAX))
+    assert exp.alloc_new and exp.verdict == CV_NONE
+    # A normal group never parks
+    plain = await bench.create(3, epoch=5, window_log2=2, children=4, quota=8)
+    exp = await bench.issue(hdr_op(3, 7, plain.epoch, child=3))
+    assert exp.alloc_new and exp.verdict == CV_NONE and not exp.park_valid
+    for seq, group in ((40, 2), (41, 2), (42, 2), (43, 2), (7, 3)):
+        await bench.release_chunk(group, seq)
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def co_park_and_replay(dut):
+    """Reverse order parks, child 0 folds, replays drain the parked children in order."""
+    bench = await start(dut)
+    cfg = await bench.create(4, epoch=9, window_log2=1, children=5, quota=8, child_order=1)
+    exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=4))
+    assert exp.verdict == CV_OPEN_PARK and exp.alloc_new and exp.park_valid
+    assert exp.park_slot != exp.slot
+    chunk, chunk_gen = exp.slot, exp.gen
+    for child in (2, 3):
+        exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=child))
+        assert exp.verdict == CV_PARK and exp.slot == chunk and exp.park_valid
+    exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=3))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["DUPLICATE"], "parked child sent again"
+    assert bench.model.groups[4].used == 4
+    # Nothing parked at the cursor yet
+    exp = await bench.issue(replay_op(4, chunk, chunk_gen))
+    assert exp.verdict == CV_DROP and not exp.slot_valid
+    exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=0))
+    assert exp.verdict == CV_FOLD and exp.overwrite and not exp.replay_next
+    exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=1))
+    assert exp.verdict == CV_FOLD and exp.replay_next
+    # A replay with an old generation is refused
+    exp = await bench.issue(replay_op(4, chunk, (chunk_gen - 1) % 256))
+    assert exp.verdict == CV_DROP
+    replays = await replay_chain(bench, 4, chunk)
+    assert [r.complete for r in replays] == [False, False, True]
+    assert [r.replay_next for r in replays] == [True, True, False]
+    assert bench.model.groups[4].used == 1
+    exp = await bench.issue(hdr_op(4, 100, cfg.epoch, child=2))
+    assert exp.verdict == CV_NONE, "complete chunk"
+    await bench.release_chunk(4, 100)
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def co_open_park_room(dut):
+    """An open-park needs two slots of quota and pool, a park one."""
+    bench = await start(dut)
+    slots = bench.p["slots"]
+    cfg = await bench.create(1, epoch=3, window_log2=2, children=4, quota=1, child_order=1)
+    exp = await bench.issue(hdr_op(1, 10, cfg.epoch, child=2))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["NO_SLOT"] and not exp.slot_valid
+    exp = await bench.issue(hdr_op(1, 10, cfg.epoch, child=0))
+    assert exp.verdict == CV_FOLD and exp.alloc_new
+    exp = await bench.issue(hdr_op(1, 10, cfg.epoch, child=2))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["NO_SLOT"] and exp.slot_valid
+    await bench.issue(cmd_op(1, CO_QUOTA, quota=slots))
+    # Fill the pool from other groups until one slot is left
+    wlog = bench.p["max_window"].bit_length() - 1
+    fillers = []
+    while len(bench.model.free) > 1:
+        group = 6 + len(fillers)
+        filler = await bench.create(group, epoch=3, window_log2=wlog, quota=slots)
+        fillers.append(group)
+        for seq in range(2 << wlog):
+            if len(bench.model.free) > 1:
+                assert (await bench.issue(hdr_op(group, seq, filler.epoch))).alloc_new
+    await bench.settle()
+    exp = await bench.issue(hdr_op(1, 11, cfg.epoch, child=3))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["NO_SLOT"], "one free slot"
+    exp = await bench.issue(hdr_op(1, 10, cfg.epoch, child=3))
+    assert exp.verdict == CV_PARK, "a park needs one"
+    exp = await bench.issue(hdr_op(1, 10, cfg.epoch, child=2))
+    assert exp.verdict == CV_DROP and exp.drop == DROP["NO_SLOT"], "pool empty"
+    # Two released slots come back past quarantine, and the open-park takes both
+    await bench.release_chunk(6, 0)
+    await bench.release_chunk(6, 1)
+    for _ in range(2):
+        await bench.tick()
+    for _ in range(QUARANTINE_CYCLES):
+        await bench.tick()
+    exp = await bench.issue(hdr_op(1, 11, cfg.epoch, child=3))
+    assert exp.verdict == CV_OPEN_PARK
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def co_release_drains(dut):
+    """Aborted chunks with parked entries drain one entry per cycle, then the group goes idle."""
+    bench = await start(dut)
+    slots = bench.p["slots"]
+    children = min(bench.p["max_children"], 12)
+    cfg = await bench.create(5, epoch=2, window_log2=2, children=children, quota=slots,
+                             child_order=1)
+    for seq in (20, 21, 22):
+        for child in range(children - 1, 0, -1):
+            exp = await bench.issue(hdr_op(5, seq, cfg.epoch, child=child))
+            assert exp.verdict in (CV_OPEN_PARK, CV_PARK)
+    # One replay held when the abort comes, released afterwards
+    exp = await bench.issue(hdr_op(5, 22, cfg.epoch, child=0))
+    assert exp.replay_next
+    held = await bench.issue(replay_op(5, exp.slot, exp.gen))
+    assert held.verdict == CV_REPLAY
+    await bench.issue(cmd_op(5, CO_ABORT, tag=1))
+    walked = [r for r in await bench.walk_rows(5, WALK_ABORT) if r.slot_valid]
+    chunks = {slot: chunk for slot, _, chunk in bench.model.owned_chunks(5)}
+    for result in walked:
+        exp = await bench.issue(release_op(5, chunks[result.slot], result.slot, result.gen),
+                                gap=2)
+        assert exp.release == result.slot and exp.idle is None
+    assert bench.model.drain_busy()
+    exp = await bench.issue(prel_op(5, held.park_slot, held.park_gen))
+    # A parking release of a slot already released is refused by its generation
+    while bench.model.drain_busy():
+        await bench.tick()
+    await bench.settle()
+    assert bench.model.groups[5].used == 0
+    assert bench.seen["drain_idle"] + int(exp.idle is not None) == 1
+    assert bench.model.drained == 3 * (children - 1) - 1
+    await bench.walk_rows(5, WALK_CLEAR)
+    await bench.issue(cmd_op(5, CO_FREE, tag=1))
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def co_back_to_back(dut):
+    """Ops two cycles apart on one row and group, with the drainer taking the gaps."""
+    bench = await start(dut)
+    cfg = await bench.create(0, epoch=1, window_log2=0, children=4, quota=12, child_order=1)
+    other = await bench.create(1, epoch=1, window_log2=0, children=4, quota=12, child_order=1)
+    order = [3, 1, 2, 0]
+    for seq in range(3):
+        for child in order:
+            await bench.issue(hdr_op(0, seq, cfg.epoch, child=child), gap=2)
+            await bench.issue(hdr_op(1, seq, other.epoch, child=child), gap=2)
+        if seq < 2:
+            # Release the chunk of group 1 with entries parked, draining under traffic
+            slot = [s for s, _, c in bench.model.owned_chunks(1) if c == seq][0]
+            await bench.issue(release_op(1, seq, slot, bench.model.gen[slot]), gap=2)
+            await bench.issue(hdr_op(0, seq, cfg.epoch, child=1), gap=2)
+            await bench.issue(hdr_op(0, seq, cfg.epoch, child=3), gap=3)
+    await bench.settle()
+    for group in (0, 1):
+        for slot, _, seq in list(bench.model.owned_chunks(group)):
+            await replay_chain(bench, group, slot)
+            await bench.issue(release_op(group, seq, slot, bench.model.gen[slot]))
     await bench.settle()
     bench.check_counts()
 
