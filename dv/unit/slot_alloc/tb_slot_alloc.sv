@@ -26,6 +26,7 @@ module tb_slot_alloc
     output logic [         QUOTA_W-1:0] status_used,
     output logic [         QUOTA_W-1:0] status_quota,
     output logic [                 1:0] status_state,
+    output logic                        status_child_order,
     output logic [                31:0] owned_count
 );
 
@@ -63,27 +64,28 @@ module tb_slot_alloc
   sbr_group_table #(
       .CFG(CFG)
   ) u_group_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .op_valid       (g2a_valid),
-      .op             (stimulus.op),
-      .g2a_valid      (table_g2a_valid),
-      .g2a            (table_g2a),
-      .grp_rd_group   (grp_rd_group),
-      .grp_rd_state   (grp_rd_state),
-      .grp_rd_ptr     (grp_rd_ptr),
-      .grp_wr_valid   (grp_wr_valid),
-      .grp_wr_group   (grp_wr_group),
-      .grp_wr_state   (grp_wr_state),
-      .grp_wr_ptr     (grp_wr_ptr),
-      .newest_wr_valid(newest_wr_valid),
-      .newest_wr_group(newest_wr_group),
-      .newest_wr_all  (newest_wr_all),
-      .newest_wr_pos  (newest_wr_pos),
-      .newest_wr_set  (newest_wr_set),
-      .newest_wr_seq  (newest_wr_seq),
-      .status_group   (status_group),
-      .status_state   (status_state_e)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .op_valid          (g2a_valid),
+      .op                (stimulus.op),
+      .g2a_valid         (table_g2a_valid),
+      .g2a               (table_g2a),
+      .grp_rd_group      (grp_rd_group),
+      .grp_rd_state      (grp_rd_state),
+      .grp_rd_ptr        (grp_rd_ptr),
+      .grp_wr_valid      (grp_wr_valid),
+      .grp_wr_group      (grp_wr_group),
+      .grp_wr_state      (grp_wr_state),
+      .grp_wr_ptr        (grp_wr_ptr),
+      .newest_wr_valid   (newest_wr_valid),
+      .newest_wr_group   (newest_wr_group),
+      .newest_wr_all     (newest_wr_all),
+      .newest_wr_pos     (newest_wr_pos),
+      .newest_wr_set     (newest_wr_set),
+      .newest_wr_seq     (newest_wr_seq),
+      .status_group      (status_group),
+      .status_state      (status_state_e),
+      .status_child_order(status_child_order)
   );
 
   always_ff @(posedge clk) begin
