@@ -112,15 +112,21 @@ module sbr_tracker
   logic [ CHILD_W-1:0] child_in;
   logic [BITMAP_W-1:0] mask_in;
 
+  // Stage A's duplicate and mismatch drops of an ordered chunk read the slot,
+  // so the tracker's own checks can be held against them
+  logic                drop_checked;
+
+  assign drop_checked = (a2t.co_verdict == CV_DROP) &&
+      ((a2t.drop == DROP_DUPLICATE) || (a2t.drop == DROP_MISMATCH));
+
   always_comb begin
     read_in  = 1'b0;
     addr_in  = SlotW'(a2t.op.target.slot);
     child_in = a2t.op.target.child;
     unique case (a2t.op.kind)
       OK_HDR: begin
-        read_in = a2t.slot_valid && ((a2t.drop == DROP_NONE) || ((a2t.co_verdict == CV_DROP) &&
-            ((a2t.drop == DROP_DUPLICATE) || (a2t.drop == DROP_MISMATCH))));
-        addr_in = SlotW'(a2t.slot);
+        read_in  = a2t.slot_valid && ((a2t.drop == DROP_NONE) || drop_checked);
+        addr_in  = SlotW'(a2t.slot);
         child_in = a2t.op.hdr.child[CHILD_W-1:0];
       end
       OK_WALK: begin
@@ -138,6 +144,11 @@ module sbr_tracker
       end
     endcase
   end
+
+  // A first arrival of a child-order floating-point sum opens an ordered chunk
+  logic ordered_in;
+
+  assign ordered_in = a2t.cfg.child_order && is_ordered_sum(a2t.op.hdr.opcode, a2t.op.hdr.dtype);
 
   // Children of the group as a bitmap
   always_comb begin
@@ -173,15 +184,15 @@ module sbr_tracker
 
   always_ff @(posedge clk) begin
     if (a2t_valid) begin
-      stage_a2t <= a2t;
-      stage_addr <= addr_in;
-      stage_now <= now_tick;
+      stage_a2t            <= a2t;
+      stage_addr           <= addr_in;
+      stage_now            <= now_tick;
       stage_alloc_deadline <= now_tick + TICK_W'(a2t.cfg.acc_timeout);
-      stage_resend_base <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
-      stage_ack_seq <= a2t.op.hdr.seq - (SEQ_W'(1) << a2t.cfg.window_log2);
-      stage_mask <= mask_in;
-      stage_onehot <= BITMAP_W'(1) << child_in;
-      stage_ordered <= a2t.cfg.child_order && is_ordered_sum(a2t.op.hdr.opcode, a2t.op.hdr.dtype);
+      stage_resend_base    <= {1'b0, now_tick} - (TICK_W + 1)'(a2t.cfg.resend_interval);
+      stage_ack_seq        <= a2t.op.hdr.seq - (SEQ_W'(1) << a2t.cfg.window_log2);
+      stage_mask           <= mask_in;
+      stage_onehot         <= BITMAP_W'(1) << child_in;
+      stage_ordered        <= ordered_in;
     end
   end
 
