@@ -273,6 +273,8 @@ epoch            CMD1 15:0   any                 epoch every packet of the group
 children         CMD1 22:16  1 to MAX_CHILDREN   number of children, indices 0 to children-1
 window log2      CMD1 26:24  W <= MAX_WINDOW     window ``W = 1 << x`` in chunks
 is_root          CMD1 27     0 or 1              1 at the root of the tree
+child_order      CMD1 28     0 or 1              1 sums floating-point chunks in child order
+                                                 (section 19)
 parent_port      CMD2 7:0    any                 port of the parent engine (inner groups)
 up_child         CMD2 13:8   0 to 63             this engine's child index at its parent
 mcast_group      CMD2 31:16  any                 multicast group for results and notifications
@@ -323,7 +325,8 @@ A contribution is a packet with R clear from child *c* of group *g* for chunk
 stored as the running result, and its operation, data type and length become
 those of the chunk. Every further contribution from a child that has not yet
 contributed is combined with the stored values, in the order in which the
-header beats were accepted on ``s_axis``. A contribution whose operation, data
+header beats were accepted on ``s_axis``, or in child order for an ordered
+chunk of a child-order group (section 19). A contribution whose operation, data
 type or length differs from the chunk's is dropped (MISMATCH). The chunk is
 complete when each child 0 to ``children - 1`` has contributed exactly once.
 A group with one child completes a chunk at its first contribution.
@@ -421,8 +424,8 @@ becomes the canonical quiet NaN ``0x7FC00000``. FP32 and
 INT32 inputs are stored unchanged, except that every FP32 NaN is replaced by
 ``0x7FC00000``. The first contribution of a chunk overwrites the slot, and
 every further one is combined with the stored value, so the result of a chunk
-is ``((x1 op x2) op x3) ... op xn`` in arrival order. The operations are
-defined below.
+is ``((x1 op x2) op x3) ... op xn`` in arrival order (in child order for an
+ordered chunk, section 19). The operations are defined below.
 
 ==============  ===================================================================
 Operation       Definition
@@ -996,6 +999,7 @@ CMD1  15:0    epoch            CREATE, MODIFY
 CMD1  22:16   children         CREATE, MODIFY
 CMD1  26:24   window log2      CREATE, MODIFY
 CMD1  27      is_root          CREATE, MODIFY
+CMD1  28      child_order      CREATE, MODIFY
 CMD2  7:0     parent_port      CREATE, MODIFY
 CMD2  13:8    up_child         CREATE, MODIFY
 CMD2  31:16   mcast_group      CREATE, MODIFY
@@ -1204,7 +1208,7 @@ Address    Name               Access   Reset       Content
 0x09C      GRP_RETRANSMITS    RO       0x00000000  retransmissions (section 9.1)
 0x0A0      GRP_ERRORS         RO       0x00000000  aborts, expiries and ECC errors (section 14.2)
 0x0A4      GRP_STATUS         RO       0x00000000  [10:0] used count, [13:12] state,
-                                                   [26:16] quota
+                                                   [14] child_order, [26:16] quota
 0x100+4r   DROP_COUNT[r]      RO       0x00000000  drops with reason r, r = 1 to 18
 0x180      ECC_CORRECTED      RO       0x00000000  words corrected
 0x184      ECC_UNCORRECTABLE  RO       0x00000000  uncorrectable words read
@@ -1213,6 +1217,8 @@ Address    Name               Access   Reset       Content
 0x190      NOTIFY_DROPS       RO       0x00000000  notifications dropped
 0x194      PACKETS_IN         RO       0x00000000  header beats accepted on s_axis
 0x198      PACKETS_OUT        RO       0x00000000  packets whose last beat left on m_axis
+0x19C      PARKS              RO       0x00000000  contributions parked (section 19.5)
+0x1A0      REPLAYS            RO       0x00000000  parked contributions replayed (section 19.5)
 =========  =================  =======  ==========  ================================================
 
 13.2  Register Notes
@@ -1223,7 +1229,9 @@ packet in progress is accepted to its end first.
 
 ``FREE_SLOTS`` reads ``SLOTS`` once initialization has finished and no group
 owns a slot. ``GRP_STATUS`` shows the group in ``COUNTER_GROUP``. Its state
-field reads 0 FREE, 1 ACTIVE, 2 DRAINING and 3 ABORTING. When
+field reads 0 FREE, 1 ACTIVE, 2 DRAINING and 3 ABORTING. Its child_order bit
+is that of the active configuration, so after a modify it shows the new value
+from the epoch flip on. When
 ``COUNTER_GROUP`` is not below ``GROUPS``, the registers 0x094 to 0x0A4 read 0.
 
 Every counter is 32 bits and wraps. Reset and the initialization sweep clear
@@ -1353,6 +1361,25 @@ testbench must accept both.
    * - an abort walk and a release or expiry of the same slot
      - Whichever executes second finds a changed generation or a RELEASING
        slot and does nothing, so the slot is released once.
+   * - a result read and a replay on the two spare banks
+     - They never meet on a bank, because each holds one of the two result
+       read offsets for its whole packet or replay (section 19.4). Which of
+       them takes which offset is free. A result read waits at most 4 cycles
+       for a free offset, and neither changes the words the other reads.
+   * - two contributions to one ordered chunk in consecutive issue slots
+     - They are decided in op order. A contribution decided after the fold of
+       the child before it is folded at once, and one decided before that
+       fold is parked and replayed. The result bits are the same either way.
+   * - a replay and a release, expiry, poison or abort of its chunk
+     - A replay that reaches stage A after the release is refused and changes
+       nothing. Rows of an accepted replay taken after the chunk's generation
+       has changed are discarded. Every parking slot is released exactly once
+       in either case, by its replay or with its chunk.
+   * - replays of different chunks
+     - The order is free. Each chunk still sums in its own child order.
+   * - a ``GRP_STATUS`` read and a modify that changes child_order
+     - The read returns the old bit until the epoch flip and the new bit from
+       the flip on.
    * - a register read and a counter update
      - The read returns the value before or after the update.
    * - ``CMD_PUSH`` and a full command queue
@@ -1383,8 +1410,8 @@ pipeline issues one op every 2 cycles. When it falls behind, ingress holds
 issue, so the lag of a header cannot grow with a long burst of short packets.
 
 The lag of a header is counted from the clock edge at which ``s_axis`` takes
-its header beat to the edge at which its decision is registered. It is 7
-cycles when nothing waits, and at most 104 cycles while every accepted packet
+its header beat to the edge at which its decision is registered. It is 8
+cycles when nothing waits, and at most 105 cycles while every accepted packet
 spawns at most its receipt ack and one release and sent op, ``m_axis`` is not
 held, and no background op waits. The bound is made up of the terms below.
 
@@ -1393,12 +1420,14 @@ Term                                                        Cycles
 ==========================================================  ======
 8 waiting headers, each with its ack, release and sent op   64
 16 spawned ops already queued (the spawn queue depth)       32
-issue and decision pipeline                                 8
+issue and decision pipeline                                 9
 ==========================================================  ======
 
 A backlog of sent ops after ``m_axis`` has been held, or the releases of an
 abort walk, can hold a header longer, because spawned ops are issued first.
-Ingress still admits no ninth waiting header in that case.
+Ingress still admits no ninth waiting header in that case. Replays of
+child-order groups also take issue slots ahead of headers, and section 19.6
+gives the bound with them.
 
 
 16  Reset and Initialization
@@ -1458,12 +1487,13 @@ The targets below are measured by the tests at the default build
      - the same traffic while 100 reconfiguration commands run on other
        groups
    * - every result bit-exact with the transaction model
-     - all traffic, summed in the arrival order of section 6.1
+     - all traffic, summed in the arrival order of section 6.1 or in the
+       child order of section 19
    * - one-row packets back to back taken at one packet per 4 cycles, and at
        one packet per ``2 x n`` cycles when that is longer
      - ``n`` is the number of ops per packet, which is its header plus its
        share of the receipt acks, releases and sent ops it causes
-   * - header decision lag at most 104 cycles
+   * - header decision lag at most 105 cycles
      - the one-row traffic above, under the conditions of section 15.1
 
 The datapath takes ``LANES`` elements per cycle for every type. A 512-byte
@@ -1501,3 +1531,241 @@ and up to ``2W`` while its workers are skewed.
   aborted a chunk and ends that chunk by its own timeout.
 * The count of uncorrectable words can exceed one per error when rows of the
   aborted chunk were in flight (section 10.2).
+
+
+19  Child-Order Mode
+====================
+
+A group created or modified with ``child_order`` set (CMD1 bit 28) sums its
+floating-point chunks in child order, whatever the order in which the
+contributions arrive. The same inputs then give the same result bits on every
+run and at every engine. A child-order group whose contributions arrive in
+child order behaves and performs exactly as a normal group.
+
+19.1  Ordered Chunks
+--------------------
+
+A chunk is ordered when the active configuration of its group has
+``child_order`` set and the chunk's first contribution is a SUM of FP32, BF16,
+FP16, E4M3 or E5M2. With the contributions ``x_0`` to ``x_(n-1)`` of its *n*
+children widened to FP32 as in section 7, the result of an ordered chunk is
+
+::
+
+    r_0 = x_0
+    r_k = r_(k-1) + x_k        for k = 1 to n - 1
+
+where every add is the FP SUM of section 7. INT32 sums and every min and max
+chunk of the group are combined on arrival as in section 6.1, because their
+result does not depend on the order. Every other rule of sections 6 to 11
+applies to ordered chunks unchanged.
+
+The bit belongs to the configuration, so a modify changes it only at the epoch
+flip, when the group holds no slot. No chunk changes mode during its life.
+
+19.2  Fold, Park and Replay
+---------------------------
+
+Each ordered chunk has a cursor, which is the lowest child whose contribution
+has not yet been added to the chunk slot. It starts at 0. A contribution from
+child *c* to an ordered chunk that has not completed is handled as listed
+below.
+
+=============================  ================================================
+Child *c*                      Action
+=============================  ================================================
+equal to the cursor            folded into the chunk slot (child 0 overwrites
+                               it, every later child is added), and the cursor
+                               moves to *c* + 1
+above the cursor               parked, which means that its rows are written,
+                               widened to FP32, into a parking slot taken from
+                               the shared pool
+below the cursor, or parked    dropped as DUPLICATE
+=============================  ================================================
+
+When the cursor reaches a child whose contribution is parked, the engine
+replays it. The parked rows are added to the chunk slot through the same
+read-modify-write path as a fold, the parking slot is released, and the cursor
+moves on. A run of parked children is therefore replayed one child at a time,
+in child order. The chunk completes when the cursor reaches *n*, by a fold or
+by a replay, and from then on it follows section 8.2 as any complete chunk
+does. A replay is not a packet. It is seen at the ports only in the
+``REPLAYS`` counter and in the result.
+
+A parked contribution holds one slot of the shared pool until its replay ends
+or its chunk is released, and that slot counts in the group's used count
+against its quota. A first contribution from child 0 takes one slot, as in
+section 8.1. A first contribution from any other child takes two, the chunk
+slot and a parking slot, and is dropped as NO_SLOT unless the used count is at
+least 2 below the quota and two slots are free. A later contribution that has
+to park is dropped as NO_SLOT unless the used count is below the quota and a
+slot is free, and the child's retransmission brings it back. In reverse child
+order one chunk holds up to *n* slots, so the quota of a child-order group
+must allow ``(W + 1) x n`` slots to run at full rate in any order. A park in a
+DRAINING group to a chunk that already owns a slot is allowed, because that
+chunk must finish.
+
+When an ordered chunk is released, by its last receipt, an expiry, a timeout,
+a poison or an abort, every contribution still parked for it is released
+with it, without a replay. Its parking slots return to the pool one at a time,
+and the chunk slot follows them. A parking slot gets a new generation when it
+is taken and when it is released. At quiesce ``FREE_SLOTS`` plus the used
+counts of all groups equals ``SLOTS``, parking slots included.
+
+A parked word is checked when its replay uses it. A corrected error is counted
+as in section 10.2. An uncorrectable parked word poisons the fold and aborts
+the chunk with a POISON notification, as an uncorrectable stored word does.
+A parking read that is discarded and made again is not counted. Every
+contribution proves receipt (section 8.3) whether it is folded, parked or
+dropped.
+
+19.3  Drops
+-----------
+
+A contribution to an ordered chunk that owns a slot and has not completed is
+dropped for one of the reasons below. The checks 1 to 12 of section 9.2 come
+first, then MISMATCH, then DUPLICATE, and NO_SLOT of a park comes last. Each
+drop counts in ``DROP_COUNT`` and ``GRP_DROPS`` as in section 9.1.
+
+=========  ====================================================================
+Reason     Cause
+=========  ====================================================================
+MISMATCH   opcode, dtype or length differs from the chunk's first contribution
+DUPLICATE  child below the cursor, or child already parked
+NO_SLOT    a park finds the used count at the quota or no free slot, or a first
+           contribution from a child other than 0 finds room for fewer than two
+           slots
+=========  ====================================================================
+
+A new chunk in a DRAINING group is dropped as DRAINING, as in section 8.1. A
+parent's result and every contribution to a complete ordered chunk follow
+section 8.2.
+
+19.4  Replays and the Buffer
+----------------------------
+
+A replay is an op of the slot-op pipeline, issued at the priority of spawned
+ops. At most ``REPLAY_CREDITS`` (2) replays are outstanding at once, each from
+its issue until the datapath has finished with it, and one chunk has at most
+one replay outstanding. Chunks with a replay waiting are served in rotation
+over the slot numbers. A replay's rows are taken one per cycle between the
+packets of the datapath, so a parked contribution costs the datapath its rows
+twice and nothing else.
+
+Parked rows are read on the two banks that the read-modify-write loop leaves
+free, the same banks that the result builder reads. The result builder and
+the replay reader each hold one of the two result read offsets for a whole
+packet or replay, as listed below, so no two accesses ever meet on a bank.
+
+======  ===============  ==================================  ==================
+Offset  Bank at phase φ  Result read starts at phase         Replay claims at
+                                                             phase
+======  ===============  ==================================  ==================
+A       φ + 2            1                                   2
+B       φ + 3            0                                   1
+======  ===============  ==================================  ==================
+
+A result read starts only on an offset that the replay reader does not hold,
+and the replay reader claims only an offset that the builder does not hold
+and holds at most one at a time. Each side sees the other's hold in the cycle
+after it is taken, and the claim phases of one offset are one cycle apart, so
+two claims never meet. With one offset held by the replay reader, a result
+read waits at most 4 cycles for the start phase of the other, instead of 2.
+
+19.5  Counters and Status
+-------------------------
+
+Two global counters count the mode's events. They are read and cleared like
+the other global counters (section 13.2).
+
+=======  =======  =============================================================
+Address  Name     Counts
+=======  =======  =============================================================
+0x19C    PARKS    contributions parked, including a first contribution from a
+                  child other than 0
+0x1A0    REPLAYS  replays accepted, one for each parked contribution that is
+                  folded into its chunk
+=======  =======  =============================================================
+
+A parked contribution counts once in ``GRP_PACKETS``, when it is parked. A
+replay counts in no per-group counter. ``PARKS`` minus ``REPLAYS`` is the
+number of parked contributions released with their chunk, which is 0 while no
+ordered chunk with a parked contribution has been aborted, expired or
+poisoned. Bit 14 of ``GRP_STATUS`` reads the child-order bit of the active
+configuration (section 13.2).
+
+19.6  Latency, Header Lag and Abort Bounds
+------------------------------------------
+
+The bounds below are built from the terms listed here. Their values are given
+for 1 KiB BF16 contributions at the default build.
+
+==============  =====  ==========================================================
+Term            Value  Meaning
+==============  =====  ==========================================================
+REPLAY_CREDITS  2      replays outstanding at most
+N_r             8      rows of a replay, ``ceil(length / BEAT_BYTES)``, or
+                       ``ceil(length / LANES)`` for FP8
+D_r             8      datapath cycles of a replay, ``4 x ceil(N_r / 4)``
+I               12     cycles from the decision that leaves a replay waiting to
+                       the replay's own decision
+L_0             48     latency target of section 17
+==============  =====  ==========================================================
+
+The issue term *I* is made up of 2 cycles for the rotating pick, at most 2
+cycles for an issue slot and 8 cycles from issue to decision. It grows by 2
+cycles for every spawned or background op issued ahead of the replay.
+
+**Latency.** Let *k* be the number of replays of a chunk that are decided
+after its last contribution. The first result beat leaves at most
+
+::
+
+    L_0 + REPLAY_CREDITS x D_r + k x (D_r + I)
+
+cycles after the last beat of that contribution, which is ``64 + 20 k``
+cycles at the default build. In words, the result may wait for the normal
+latency, for the rows of the two replays of other chunks that can hold the
+reserved decision entries, and then, for each of its own replays, for that
+replay's rows at one per cycle and its issue through the slot-op pipeline.
+The bound holds for the traffic of the latency target in section 17. Each
+other chunk that has a replay waiting can put one replay ahead of each of the
+chunk's own, and adds ``D_r + 2`` cycles to it.
+
+**Header lag.** Replays and the parking releases that follow them take issue
+slots ahead of headers. A replay's credit comes back no sooner than
+``T_c = 8 + N_r`` cycles after its issue, so replays and parking releases
+take at most ``4 x REPLAY_CREDITS`` cycles of issue in any ``T_c`` cycles. The
+96 cycles of ops ahead of a header in section 15.1 then pass within a longer
+time, and the lag of a header is at most
+
+::
+
+    9 + 4 x REPLAY_CREDITS + 96 x T_c / (T_c - 4 x REPLAY_CREDITS)
+
+cycles, under the conditions of section 15.1, where *N_r* is the fewest rows
+of a replay issued in the meantime. The bound is 209 cycles for replays of 8
+rows, 161 cycles for 16 rows, and 881 cycles for replays of one row.
+
+**Abort.** Let *P* be the parked contributions of the group when the abort
+starts and *C* the number of its chunks that have any. The parked slots are
+released by a drainer that reads each such chunk's row of parking entries
+once and then releases one entry per cycle, in cycles that ops leave free,
+which is at least one cycle in two. A replay of the group that stage A has
+accepted before its chunk's release still ends in the datapath behind the
+other decisions waiting there, and its parking release then crosses the
+pipeline. The abort completes within
+
+::
+
+    28 x MAX_WINDOW + 44 + 2 x (P + C) + R
+
+cycles, counted as in section 12.5, where ``R = DEC_QUEUE_DEPTH x (ROWS + 1)
++ I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 34
+(32 packet entries and the 2 replay entries), so the bound is
+``492 + 2 x (P + C)`` cycles without a replay in flight and
+``810 + 2 x (P + C)`` with one, at the default build. Every parked entry of
+another group's chunk that is released ahead of the group's own adds 2
+cycles. The replay term holds while the sources send each packet without
+pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of
+the replay holds the abort for the length of the pause.
