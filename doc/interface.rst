@@ -1689,9 +1689,9 @@ Address  Name     Counts
 
 A parked contribution counts once in ``GRP_PACKETS``, when it is parked. A
 replay counts in no per-group counter. ``PARKS`` minus ``REPLAYS`` is the
-number of parked contributions released with their chunk, which is 0 while no
-ordered chunk with a parked contribution has been aborted, expired or
-poisoned. Bit 14 of ``GRP_STATUS`` reads the child-order bit of the active
+number of parked contributions still parked or released with their chunk. At
+quiesce it is 0 unless an ordered chunk with a parked contribution has been
+aborted, has timed out or has been poisoned. Bit 14 of ``GRP_STATUS`` reads the child-order bit of the active
 configuration (section 13.2).
 
 19.6  Latency, Header Lag and Abort Bounds

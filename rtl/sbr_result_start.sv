@@ -223,6 +223,12 @@ module sbr_result_start
   a_offset_one :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(bld_offset_held) <= 1);
 
+  a_replay_offset_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rep_offset_held) <= 1);
+
+  a_offsets_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (rep_offset_held & bld_offset_held) == '0);
+
   // A replay hold may appear only two phases after the builder's start on
   // the same offset, so that each side sees the other's registered mask, and
   // only on an offset the builder did not hold in the claim cycle
