@@ -13,7 +13,8 @@ R3-10 from the review of chunk identity and of the questions the
 specification had left open. Rows DR-16 and DR-17 come from the review of the
 flops at the aggregation buffer's macro pins, which lengthened the
 read-modify-write loop to seven cycles. Rows DR-18 to DR-21 come from the
-review of FP8 inputs.
+review of FP8 inputs, and rows DR-22 to DR-26 from the review of child-order
+mode.
 
 .. list-table::
    :header-rows: 1
@@ -382,3 +383,60 @@ review of FP8 inputs.
        gives a NaN of the other sign, NaN is compared with NaN.
      - model tests ``test_fp8_widen_all_codes`` and
        ``test_fp8_narrow_boundaries`` in ``dv/sbr_model/test_arith.py``
+   * - DR-22
+     - Many child-order groups received children 15 to 1 first and then
+       child 0, one group after another. Each fold started a chain of
+       replays, and replay decisions could reach the accumulator faster than
+       it folded them. The decision queue is sized by ingress packet credits,
+       which a replay never takes, so an entry could be lost and every later
+       decision paired with the wrong payload rows.
+     - high
+     - A replay issues only while it holds one of ``REPLAY_CREDITS`` (2)
+       credits, returned when the accumulator ends the replay, and the
+       decision queue is ``PACKET_CREDITS + REPLAY_CREDITS`` deep. Op issue
+       and the accumulator assert the credit bound and that the queue never
+       overflows.
+     - ``test_review`` ReverseFoldBurst, tracker testbench
+   * - DR-23
+     - A parking row read at a fixed distance ahead of its take met a take
+       that slipped for a nearly full record queue or a packet ahead that
+       paused, so the parked word reached the operand stage with no op, or
+       the wrong row, waiting for it.
+     - high
+     - A parking read is a prefetch bound to the take of the same chunk row
+       a fixed number of cycles later. If the take slips, the word is
+       discarded uncounted and the row is read again.
+     - ``test_review`` ReplaySlippedTakes
+   * - DR-24
+     - With chunk S in HOLD, child 1's contribution for S + W was parked and
+       child 0's then proved receipt of S and folded with child 1 parked. One
+       op spawned an ack and a replay, while the spawned-op queue allows one
+       per op, so a replay or an ack was lost.
+     - high
+     - Replays leave the spawned-op queue for a per-slot replay-pending bit,
+       picked in rotation at spawned priority, with at most one replay
+       outstanding per chunk.
+     - ``test_review`` FoldProvesReceipt, tracker testbench
+   * - DR-25
+     - An abort released two chunks with many parked entries each, a few
+       cycles apart, and the second chunk's entries were lost while the first
+       drained. With more entries than the quarantine delay, the first chunk
+       slot could be allocated again and its row rewritten before its drain
+       ended.
+     - high
+     - A released chunk slot with parked entries joins a ``SLOTS``-deep drain
+       FIFO. A drainer reads its row once, releases one entry at a time with
+       the used count decremented for each, and only then sends the chunk
+       slot to quarantine.
+     - ``test_review`` ParkedEntriesReleased, slot allocator testbench
+   * - DR-26
+     - Three replays of one chunk passed stage A and the chunk was poisoned
+       during the first. The other two were discarded as stale, so their
+       parking rows were never read and their slots stayed in the used count
+       with no owner, and the group's abort never completed.
+     - high
+     - The accumulator ends every replay decision it loads exactly once,
+       whatever becomes of it, and the end releases the parking slot the
+       replay owns. A parking slot gets a new generation when it is taken and
+       when it is released.
+     - ``test_review`` ReplaysCutShort, slot allocator testbench
