@@ -130,10 +130,12 @@ module sbr_slot_alloc
   assign read_group = g2a_valid ? op.group : GROUP_W'(drain_group);
   assign grp_rd_group = read_group;
 
-  // The op two cycles ahead writes the group state in this cycle
-  assign state_fwd = grp_wr_valid && (grp_wr_group == read_group);
+  // A drainer release can follow an op by one cycle, so it takes the group
+  // state that the op writes in this cycle. Ops are two cycles apart and
+  // read the table after the write.
+  assign state_fwd = drain_issue && grp_wr_valid && (grp_wr_group == read_group);
   assign state_now = state_fwd ? grp_wr_state : grp_rd_state;
-  assign ptr_now = state_fwd ? grp_wr_ptr : grp_rd_ptr;
+  assign ptr_now = grp_rd_ptr;
 
   assign cfg_active = ptr_now ? g2a.cfg1 : g2a.cfg0;
   assign window_log2 = cfg_active.window_log2;
@@ -324,24 +326,18 @@ module sbr_slot_alloc
     endcase
   end
 
-  // A drainer release read its group state a cycle before the op ahead of it
-  // decided, so it takes that op's write here
-  group_state_e dir_state_now;
-
-  assign dir_state_now = (grp_wr_valid && (grp_wr_group == dir_group)) ? grp_wr_state : dir_state;
-
   // Newest chunk at the window position. The group table read it three
   // cycles ago, so the last two writes of stage A are laid over it. Ages are
   // taken for each and chosen in the decide cycle, so the match logic does
   // not sit in front of the carry chain.
-  logic               fwd_valid     [2];
-  logic [GROUP_W-1:0] fwd_group     [2];
-  logic               fwd_all       [2];
-  logic [  POS_W-1:0] fwd_pos       [2];
-  logic               fwd_set       [2];
-  logic [  SEQ_W-1:0] fwd_seq       [2];
-  logic               dir_fwd_hit   [2];
-  logic [  SEQ_W-1:0] dir_fwd_age   [2];
+  logic               fwd_valid        [2];
+  logic [GROUP_W-1:0] fwd_group        [2];
+  logic               fwd_all          [2];
+  logic [  POS_W-1:0] fwd_pos          [2];
+  logic               fwd_set          [2];
+  logic [  SEQ_W-1:0] fwd_seq          [2];
+  logic               dir_fwd_hit      [2];
+  logic [  SEQ_W-1:0] dir_fwd_age      [2];
   logic               dir_newest_valid;
 
   always_comb begin
@@ -360,7 +356,6 @@ module sbr_slot_alloc
   logic         [ GROUP_W-1:0] group_q;
   group_cfg_t                  cfg_q;
   group_state_e                state_q;
-  logic                        ptr_q;
   logic                        copy_q;
   logic         [   LAP_W-1:0] lap_q;
   logic         [MapAddrW-1:0] map_addr_q;
@@ -369,8 +364,8 @@ module sbr_slot_alloc
   logic                        ref_gen_match_q;
   status_e                     cmd_status;
   logic                        newest_valid_q;
-  logic                        fwd_hit_q     [2];
-  logic         [   SEQ_W-1:0] fwd_age_q     [2];
+  logic                        fwd_hit_q       [2];
+  logic         [   SEQ_W-1:0] fwd_age_q       [2];
   logic         [   SEQ_W-1:0] table_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,7 +378,6 @@ module sbr_slot_alloc
       group_q         <= '0;
       cfg_q           <= '0;
       state_q         <= GS_FREE;
-      ptr_q           <= 1'b0;
       copy_q          <= 1'b0;
       lap_q           <= '0;
       map_addr_q      <= '0;
@@ -400,8 +394,7 @@ module sbr_slot_alloc
       dec_drain <= dir_drain;
       if (dir_op || dir_drain) begin
         group_q <= dir_group;
-        state_q <= dir_state_now;
-        ptr_q   <= dir_ptr;
+        state_q <= dir_state;
       end
       if (dir_drain) begin
         dec_drain_entry <= dir_drain_entry;
@@ -494,8 +487,9 @@ module sbr_slot_alloc
   logic room_one;
   logic room_two;
 
-  assign ordered_open = cfg_q.child_order && !op_q.hdr.result &&
-      is_ordered_sum(op_q.hdr.opcode, op_q.hdr.dtype);
+  assign ordered_open = cfg_q.child_order && !op_q.hdr.result && is_ordered_sum(
+      op_q.hdr.opcode, op_q.hdr.dtype
+  );
   assign open_park = ordered_open && (op_q.hdr.child != '0);
   assign room_one = (usage.used < usage.quota) && head_valid;
   assign room_two = (32'(usage.used) + 2 <= 32'(usage.quota)) && second_valid;
@@ -594,21 +588,21 @@ module sbr_slot_alloc
   // Decide cycle: parking directory
   // ==========================================================================
 
-  co_verdict_e         dir_verdict;
-  drop_e               verdict_drop;
-  logic                fold_overwrite;
-  logic                fold_complete;
-  logic                fold_replay_next;
-  logic                park_take;
-  logic [SlotBits-1:0] replay_slot;
-  logic                release_drains;
-  logic                existing;
-  logic [SlotBits-1:0] chunk_slot;
-  logic [SlotBits-1:0] park_head;
+  co_verdict_e                dir_verdict;
+  drop_e                      verdict_drop;
+  logic                       fold_overwrite;
+  logic                       fold_complete;
+  logic                       fold_replay_next;
+  logic                       park_take;
+  logic        [SlotBits-1:0] replay_slot;
+  logic                       release_drains;
+  logic                       existing;
+  logic        [SlotBits-1:0] chunk_slot;
+  logic        [SlotBits-1:0] park_head;
 
-  assign existing = is_hdr && use_owned && !op_q.hdr.result;
+  assign existing   = is_hdr && use_owned && !op_q.hdr.result;
   assign chunk_slot = alloc ? head_slot : (is_hdr ? own.slot : ref_slot);
-  assign park_head = alloc ? second_slot : head_slot;
+  assign park_head  = alloc ? second_slot : head_slot;
 
   sbr_park_dir #(
       .CFG(CFG)
@@ -771,13 +765,15 @@ module sbr_slot_alloc
     end
   end
 
-  // Group state write
+  // Group state write, in the directory cycle so that the group table sees
+  // it before it decides on the next command
   always_comb begin
-    grp_wr_valid = cmd_ok && (op_q.cmd.cmd != CO_QUOTA);
-    grp_wr_group = op_q.group;
-    grp_wr_state = state_q;
-    grp_wr_ptr   = ptr_q;
-    unique case (op_q.cmd.cmd)
+    grp_wr_valid = dir_op && (dir_op_q.kind == OK_CMD) && (dir_cmd_status == ST_OK) &&
+        (dir_op_q.cmd.cmd != CO_QUOTA);
+    grp_wr_group = dir_op_q.group;
+    grp_wr_state = dir_state;
+    grp_wr_ptr = dir_ptr;
+    unique case (dir_op_q.cmd.cmd)
       CO_CREATE: begin
         grp_wr_state = GS_ACTIVE;
         grp_wr_ptr   = 1'b0;
@@ -786,13 +782,13 @@ module sbr_slot_alloc
       CO_ABORT: grp_wr_state = GS_ABORTING;
       CO_FLIP: begin
         grp_wr_state = GS_ACTIVE;
-        grp_wr_ptr   = !ptr_q;
+        grp_wr_ptr   = !dir_ptr;
       end
       CO_FREE: begin
         grp_wr_state = GS_FREE;
         grp_wr_ptr   = 1'b0;
       end
-      default: grp_wr_state = state_q;
+      default: grp_wr_state = dir_state;
     endcase
   end
 
@@ -864,9 +860,9 @@ module sbr_slot_alloc
   );
 
   // Read in the directory cycle, written in the decide cycle
-  logic                 usage_we;
-  logic [GroupBits-1:0] usage_wr_addr;
-  usage_t               usage_wdata;
+  logic                   usage_we;
+  logic   [GroupBits-1:0] usage_wr_addr;
+  usage_t                 usage_wdata;
 
   always_comb begin
     usage_we      = usage_write;
@@ -1099,17 +1095,17 @@ module sbr_slot_alloc
     SH_DRAIN
   } shadow_e;
 
-  shadow_e           shadow      [CFG.SLOTS];
-  int unsigned       owned_count;
-  int unsigned       parked_count;
-  int unsigned       replay_count;
-  int unsigned       drain_count;
-  int unsigned       free_count;
-  int                used_total;
-  logic              replay_take;
-  logic              chunk_drained;
+  shadow_e     shadow        [CFG.SLOTS];
+  int unsigned owned_count;
+  int unsigned parked_count;
+  int unsigned replay_count;
+  int unsigned drain_count;
+  int unsigned free_count;
+  int          used_total;
+  logic        replay_take;
+  logic        chunk_drained;
 
-  assign replay_take = is_replay && (verdict == CV_REPLAY);
+  assign replay_take   = is_replay && (verdict == CV_REPLAY);
   assign chunk_drained = dec_drain && !dec_drain_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
