@@ -91,8 +91,8 @@ def spread_payload(rng, dtype, length):
     return values.astype(np.float32).astype(element).tobytes()
 
 
-def parks_of(order):
-    """Contributions parked when children arrive in this order: each one above the cursor."""
+def parks_low(order):
+    """Parks of an arrival order when every replay runs before the next arrival."""
     arrived, cursor, parks = set(), 0, 0
     for child in order:
         if child != cursor:
@@ -100,6 +100,17 @@ def parks_of(order):
         arrived.add(child)
         while cursor in arrived:
             cursor += 1
+    return parks
+
+
+def parks_high(order):
+    """Parks when no replay has moved the cursor yet: only direct folds escape parking."""
+    cursor, parks = 0, 0
+    for child in order:
+        if child == cursor:
+            cursor += 1
+        else:
+            parks += 1
     return parks
 
 
@@ -138,6 +149,11 @@ class OrderTest(SbrTest):
         got = await self.csr.read32(address)
         if got != want:
             raise TestFailure(f"{name} {got}, expected {want}")
+
+    async def expect_between(self, name, address, low, high):
+        got = await self.csr.read32(address)
+        if not low <= got <= high:
+            raise TestFailure(f"{name} {got}, expected {low} to {high}")
 
     async def expect_drops(self, reason, want):
         await self.expect_register(f"DROP_COUNT[{regs.DROP_NAMES[reason]}]",
@@ -184,7 +200,10 @@ class FpOrders(OrderTest):
             order = list(range(children))
             shuffle.shuffle(order)
             orders.append(order)
-        expect_parks = sum(parks_of(order) for order in orders) * len(FP_TYPES)
+        # A child that arrives while the replay ahead of it is still on its way finds
+        # the cursor behind it and is parked too.
+        low = sum(parks_low(order) for order in orders) * len(FP_TYPES)
+        high = sum(parks_high(order) for order in orders) * len(FP_TYPES)
 
         kind = "down" if self.is_root else "up"
         sums = {}
@@ -198,7 +217,8 @@ class FpOrders(OrderTest):
             sums[group] = reference(SUM, dtype, payloads)
             for seq, order in enumerate(orders):
                 self.send_order(group, seq, order, payloads, dtype)
-            await self.drained(300)
+            # parking slots of the replays leave the model's windows before the next type
+            await self.drained(300 + 128 * children)
         await self.settle(limit=60000)
 
         for index, dtype in enumerate(FP_TYPES):
@@ -207,9 +227,10 @@ class FpOrders(OrderTest):
                 packet = self.one(group, seq, kind)
                 self.expect_payload(packet, sums[group],
                                     f"{NAMES[dtype]} in order {order[:8]}")
-        await self.expect_register("PARKS", regs.PARKS, expect_parks)
-        await self.expect_register("REPLAYS", regs.REPLAYS, expect_parks)
-        self.report("parks", expect_parks)
+        parks = await self.csr.read32(regs.PARKS)
+        await self.expect_between("PARKS", regs.PARKS, low, high)
+        await self.expect_register("REPLAYS", regs.REPLAYS, parks)
+        self.report("parks", parks)
 
 
 @pyuvm.test()
@@ -613,10 +634,17 @@ class ModifyMode(OrderTest):
 
     timeout_cycles = 800_000
 
+    @staticmethod
+    def quota(children, child_order):
+        """Room for a window in any order, and for the parking slots that the model
+        counts as possibly held until their replays' windows have passed."""
+        return 16 * children if child_order else 4 * children
+
     async def change(self, job, group, epoch, child_order, children):
         job.pause()
         await self.quiet(group)
-        fields = dict(ROOT, epoch=epoch, children=children, window_log2=1, quota=4 * children,
+        fields = dict(ROOT, epoch=epoch, children=children, window_log2=1,
+                      quota=self.quota(children, child_order),
                       mcast_group=0x4000 + group, child_order=child_order)
         modify = await self.push(regs.CMD_MODIFY, group, **fields)
         await self.cycles(100)
@@ -634,7 +662,8 @@ class ModifyMode(OrderTest):
         children = min(4, self.config.max_children)
         quota = 4 * children
         target = await self.create(1, children=children, epoch=1, window_log2=1, quota=quota)
-        ordered = await self.create_ordered(2, children=children, window_log2=1, quota=quota)
+        ordered = await self.create_ordered(2, children=children, window_log2=1,
+                                            quota=self.quota(children, 1))
         normal = await self.create(3, children=children, window_log2=1, quota=quota)
         await self.expect_order_bit(1, 0, "after a normal CREATE")
         jobs = [self.traffic.add(Job(self.traffic, 1, target, chunks=1 << 30, seed=151 + SEED,
@@ -697,6 +726,7 @@ class ReverseWidest(OrderTest):
                 # chunks 2 and 3 reuse the window positions once 0 and 1 are held
                 await self.drained(300)
                 await self.settle(limit=60000)
+                await self.cycles(400 + 128 * children)
         await self.drained(300)
         await self.settle(limit=60000)
         for seq, expect in expected.items():
