@@ -14,6 +14,10 @@ from tb.traffic import make_payload
 from test_review import ChildOrderReview, ReviewTest
 
 LATENCY_TARGET = 48
+# replays outstanding at most, and cycles from the decision that leaves a replay waiting
+# to its own decision
+REPLAY_CREDITS = 2
+REPLAY_ISSUE = 12
 HEADER_MASK = (1 << 128) - 1
 
 
@@ -112,12 +116,24 @@ class ReplayRunLatency(ChildOrderReview):
                 raise TestFailure(f"g{group}: {len(timed)} results timed")
             figures[run] = timed[0]
             self.report(f"latency with {run} replays (cycles)", timed[0])
+            self.report(f"bound with {run} replays (cycles)", self.replay_bound(run))
         if len(runs) > 1:
             longest = runs[-1]
             self.report("cycles per replay",
                         round((figures[longest] - figures[0]) / longest, 2))
-        # With nothing parked the chunk is a normal one, and the target is set at the
-        # default width.
-        if self.config.stream_bits == 1024 and figures[0] > LATENCY_TARGET:
-            raise TestFailure(f"latency {figures[0]} cycles with nothing parked, above "
-                              f"{LATENCY_TARGET}")
+        # With nothing parked the chunk is a normal one. The bound of a run of k replays
+        # is stated, like the target, for the default width.
+        if self.config.stream_bits != 1024:
+            return
+        late = {run: latency for run, latency in figures.items()
+                if latency > self.replay_bound(run)}
+        if late:
+            raise TestFailure(f"latency above the bound for runs of {sorted(late)} replays: "
+                              + ", ".join(f"{late[run]} > {self.replay_bound(run)}"
+                                          for run in sorted(late)))
+
+    def replay_bound(self, run):
+        """L_0 + REPLAY_CREDITS x D_r + k x (D_r + I) of the specification."""
+        replay_cycles = 4 * -(-self.config.rows // 4)
+        return LATENCY_TARGET + REPLAY_CREDITS * replay_cycles + run * (replay_cycles +
+                                                                         REPLAY_ISSUE)

@@ -315,7 +315,12 @@ class ChildOrderRun(Traffic):
         self.report("ingress acceptance", round(acceptance, 4))
         self.report("cycles measured", cycle_now() - first_cycle)
         self.report("cycles with tvalid high", offered)
-        self.report("packets measured", ingress.accepted - first_packet)
+        packets = ingress.accepted - first_packet
+        self.report("packets measured", packets)
+        # Cycles with tvalid low count here, so this is the rate the datapath kept up with
+        # even where the closed loop left the source idle.
+        self.report("contribution beats per cycle in the window",
+                    round(packets * (1 + self.config.rows) / (cycle_now() - first_cycle), 4))
         # parked contributions whose replay had not been accepted when the window closed
         owed = await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
         self.report("replays owed at the end of the window", owed)
