@@ -19,6 +19,10 @@ from tb.traffic import ChunkLatency, Job, int_sum, ints, order_matters, ordered_
 INT32 = arith.DT_INT32
 BF16 = arith.DT_BF16
 TICK = 256
+# decision-queue entries (packets and replays), and cycles from the decision that leaves
+# a replay waiting to its own decision
+DEC_QUEUE_DEPTH = 34
+REPLAY_ISSUE = 12
 
 
 # ----------------------------------------------------------------------------
@@ -1178,6 +1182,14 @@ class ChildOrderReview(ReviewTest):
                 self.contribute(group, seq, child)
         return len(order) * len(seqs)
 
+    def parked_abort_bound(self, parked, chunks, replay, others=0):
+        """Abort bound with P parked entries in C chunks, a replay of the group in flight
+        or not, and the parked entries of other groups released ahead of its own."""
+        bound = self.abort_bound() + 2 * (parked + chunks + others)
+        if replay:
+            bound += DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE
+        return bound
+
     def report_latency(self, label):
         latencies = [latency for latency, _g, _s in self.chunk_latency.latencies]
         if latencies:
@@ -1393,7 +1405,12 @@ class ParkedEntriesReleased(ChildOrderReview):
         self.report("abort of a group with parked entries, cycles", took)
         self.report("parked entries of the aborted group", parks_aborted)
         self.report("chunks of the aborted group", chunks)
-        self.report("abort bound without parked entries", self.abort_bound())
+        # the poisoned and expired chunks' entries may be released ahead of its own
+        others = parks - parks_aborted
+        bound = self.parked_abort_bound(parks_aborted, chunks, replay=False, others=others)
+        self.report("abort bound with the parked entries, cycles", bound)
+        if took > bound:
+            self.defer(f"abort took {took} cycles, bound {bound}")
         await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
         await self.settle()
 
@@ -1488,6 +1505,7 @@ class ReplaysCutShort(ChildOrderReview):
 
         # abort: pushed once every child 0 is in
         group = 3
+        released = await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
         await self.create_ordered(group, window_log2=log2, quota=chunks * children,
                                   acc_timeout=0)
         parks += await self.park_chunks(group, seqs, children, missing=(children - 1,))
@@ -1495,8 +1513,15 @@ class ReplaysCutShort(ChildOrderReview):
         for seq in seqs:
             self.contribute(group, seq, 0)
         await self.drained(0)
+        # no entry parks from here on, so this is the most that the abort can find
+        parked = (await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
+                  - released)
         _command, took = await self.timed_command(regs.CMD_ABORT, group, completions=1)
+        bound = self.parked_abort_bound(parked, chunks, replay=True)
         self.report("abort during replays, cycles", took)
+        self.report("abort bound with the parked entries and a replay, cycles", bound)
+        if took > bound:
+            self.defer(f"abort during replays took {took} cycles, bound {bound}")
         await self.drained(200)
         await self.settle()
         if self.raw_of(group):
