@@ -9,6 +9,7 @@ out=$(dirname "$model_dir")/build/model
 limit=${MODEL_TIMEOUT:-300}
 passed=0
 failed=0
+selected=("$@")
 mkdir -p "$out"
 
 # check NAME MODEL [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
@@ -60,7 +61,11 @@ check() {
   return 1
 }
 
+# run NAME ... : every run, or only those named on the command line
 run() {
+  if [ ${#selected[@]} -gt 0 ] && [[ " ${selected[*]} " != *" $1 "* ]]; then
+    return
+  fi
   if check "$@"; then
     passed=$((passed + 1))
   else
