@@ -27,6 +27,8 @@ const
   EXPIRIES       : 0;
   ERRORS         : 0;
   WAIT_LIMIT     : 16;   -- cycles a ready op may wait, stall detector
+  CHILD_ORDER    : 0;    -- 1 group 0 sums in child order
+  REPLAY_CREDITS : 2;    -- decision entries reserved for replays
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -47,11 +49,22 @@ type
   wait_t  : 0 .. QUARANTINE;
   stage_t : enum { G, A, T };
 
+  cursor_t  : 0 .. CHILDREN;
+  credit_t  : 0 .. REPLAY_CREDITS;
+
   op_kind_t : enum { OP_HDR, OP_ACK, OP_RELEASE, OP_SENT, OP_POISON,
                      OP_EXPIRE, OP_MODIFY, OP_ABORT, OP_CREATE, OP_FINISH,
-                     OP_FREE, OP_WALK_ABORT, OP_WALK_CLEAR };
+                     OP_FREE, OP_WALK_ABORT, OP_WALK_CLEAR, OP_REPLAY,
+                     OP_PREL };
 
   action_t : enum { ACT_DROP, ACT_NEW, ACT_HIT };
+
+  -- child-order verdict of stage A
+  verdict_t : enum { CV_NONE, CV_FOLD, CV_PARK, CV_OPEN_PARK, CV_REPLAY,
+                     CV_DROP };
+
+  -- what a decision does to the fold order of its rows
+  order_t : enum { ORD_FOLD, ORD_PARK };
 
   op_t : record
     valid    : boolean;
@@ -68,6 +81,13 @@ type
     ack      : boolean;
     ack_slot : slot_t;
     ack_gen  : gen_t;
+    verdict  : verdict_t;
+    dup      : boolean;
+    complete : boolean;
+    next     : boolean;
+    park     : boolean;
+    park_slot : slot_t;
+    park_gen : gen_t;
   end;
 
   group_state_t : enum { GS_FREE, GS_ACTIVE, GS_DRAINING, GS_ABORTING };
@@ -98,21 +118,64 @@ type
     bits  : array [child_t] of boolean;
   end;
 
+  -- Child-order fields stay undefined on a normal chunk.  child and order
+  -- give the fold order of the rows, which the hardware does not carry.
   decision_t : record
-    action : action_t;
-    slot   : slot_t;
-    gen    : gen_t;
-    first  : boolean;
-    last   : boolean;
+    action    : action_t;
+    slot      : slot_t;
+    gen       : gen_t;
+    first     : boolean;
+    last      : boolean;
+    order     : order_t;
+    child     : child_t;
+    replay    : boolean;
+    accept    : boolean;
+    group     : group_t;
+    park      : boolean;
+    park_slot : slot_t;
+    park_gen  : gen_t;
   end;
 
+  -- value: children folded in order on a chunk row, the child on a parking
+  -- row
   rmw_t : record
     valid : boolean;
     slot  : slot_t;
     gen   : gen_t;
     row   : row_t;
     last  : boolean;
+    value : cursor_t;
   end;
+
+  -- parking directory row of a chunk slot
+  dir_row_t : record
+    cursor : cursor_t;
+    parked : array [child_t] of boolean;
+    park   : array [child_t] of slot_t;
+  end;
+
+  replay_end_t : record
+    park  : boolean;
+    slot  : slot_t;
+    gen   : gen_t;
+    group : group_t;
+  end;
+
+  drain_t : record
+    slot  : slot_t;
+    group : group_t;
+  end;
+
+  -- Events of one cycle for the covers, cleared before the state is stored
+  event_t : enum { EV_PARK, EV_OPEN_PARK, EV_NO_SLOT, EV_DUPLICATE,
+                   EV_FOLD_OPEN, EV_FOLD_NEXT, EV_PARK_DRAINING,
+                   EV_REPLAY_ACCEPT, EV_REPLAY_REJECT, EV_REPLAY_NEXT,
+                   EV_REPLAY_COMPLETE, EV_REPLAY_DISCARD, EV_REPLAY_WAIT,
+                   EV_REPLAY_STALE_BEFORE, EV_REPLAY_STALE_DURING,
+                   EV_REPLAY_POISON, EV_PREL, EV_DRAIN_JOIN, EV_DRAIN_ENTRY,
+                   EV_DRAIN_DONE, EV_POISON_PARKED, EV_EXPIRE_PARKED,
+                   EV_ABORT_PARKED, EV_RELEASE_REPLAYING, EV_ORDERED_RESULT,
+                   EV_IDLE_BY_PARK };
 
   header_t : record
     group : group_t;
@@ -142,8 +205,8 @@ var
   hdr_queue   : header_t;
   payload     : array [0 .. PAYLOAD_DEPTH - 1] of row_t;
   pay_count   : 0 .. PAYLOAD_DEPTH;
-  decisions   : array [0 .. DECISION_DEPTH - 1] of decision_t;
-  dec_count   : 0 .. DECISION_DEPTH;
+  decisions   : array [0 .. DECISION_DEPTH + REPLAY_CREDITS - 1] of decision_t;
+  dec_count   : 0 .. DECISION_DEPTH + REPLAY_CREDITS;
 
   -- issue and stages
   stage       : array [stage_t] of op_t;
@@ -156,6 +219,9 @@ var
   hdr_age     : 0 .. WAIT_LIMIT;
   bg_age      : 0 .. WAIT_LIMIT;
   spawn_age   : 0 .. WAIT_LIMIT;
+  replay_out  : credit_t;
+  rends       : array [0 .. REPLAY_CREDITS - 1] of replay_end_t;
+  rend_count  : credit_t;
 
   -- stage G
   cfg         : array [group_t] of array [copy_t] of epoch_t;
@@ -169,13 +235,20 @@ var
   quarantined : array [slot_t] of boolean;
   quar_left   : array [slot_t] of wait_t;
   idle_seen   : boolean;
+  dir         : array [slot_t] of dir_row_t;
+  drain       : array [0 .. SLOTS - 1] of drain_t;
+  drain_count : 0 .. SLOTS;
+  parking     : array [slot_t] of boolean;   -- taken for parking, not released
 
   -- stage T
   slot        : array [slot_t] of slot_rec_t;
+  replay_pending : array [slot_t] of boolean;
 
   -- datapath and builder
   rmw         : array [1 .. LATENCY] of rmw_t;
   row_ok      : array [slot_t] of array [row_t] of boolean;
+  row_value   : array [slot_t] of array [row_t] of cursor_t;
+  rep_row     : row_t;   -- next row of the replay at the head
   poisoned    : array [slot_t] of boolean;
   pending     : array [slot_t] of boolean;
   b_state     : builder_state_t;
@@ -187,6 +260,8 @@ var
   command     : command_t;
   expiries    : 0 .. EXPIRIES;
   errors      : 0 .. ERRORS;
+
+  ev          : array [event_t] of boolean;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -263,6 +338,252 @@ begin
   return forall c : child_t do c >= children(slot[x].group) | slot[x].bits[c] end;
 end;
 
+function ordered(g : group_t) : boolean;
+begin
+  return CHILD_ORDER = 1 & g = 0;
+end;
+
+function dir_has_entries(x : slot_t) : boolean;
+begin
+  return exists c : child_t do dir[x].parked[c] end;
+end;
+
+-- set directory entries that name x as their parking slot
+function dir_count(x : slot_t) : 0 .. SLOTS * CHILDREN;
+var
+  n : 0 .. SLOTS * CHILDREN;
+begin
+  n := 0;
+  for y : slot_t do
+    for c : child_t do
+      if dir[y].parked[c] then
+        if dir[y].park[c] = x then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function drain_slot_count(x : slot_t) : 0 .. SLOTS;
+var
+  n : 0 .. SLOTS;
+begin
+  n := 0;
+  for i : 0 .. SLOTS - 1 do
+    if i < drain_count then
+      if drain[i].slot = x then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- An accepted replay owns its parking slot from stage A to the execution of
+-- its parking release.  Stage T holds ops already executed by stage A, while
+-- a release in stage G or A is not executed yet.
+function op_owns_park(op : op_t; s : stage_t; x : slot_t) : boolean;
+begin
+  if !op.valid then
+    return false;
+  end;
+  if op.kind = OP_REPLAY & s = T then
+    if op.verdict = CV_REPLAY then
+      return op.park_slot = x;
+    end;
+  end;
+  if op.kind = OP_PREL & s != T then
+    return op.slot = x;
+  end;
+  return false;
+end;
+
+function decision_owns_park(d : decision_t; x : slot_t) : boolean;
+begin
+  if d.action = ACT_DROP then
+    return false;
+  end;
+  if isundefined(d.replay) then
+    return false;
+  end;
+  if d.replay & d.park then
+    return d.park_slot = x;
+  end;
+  return false;
+end;
+
+function replay_count(x : slot_t) : 0 .. 3 + DECISION_DEPTH + 2 * REPLAY_CREDITS;
+var
+  n : 0 .. 3 + DECISION_DEPTH + 2 * REPLAY_CREDITS;
+begin
+  n := 0;
+  for s : stage_t do
+    if op_owns_park(stage[s], s, x) then
+      n := n + 1;
+    end;
+  end;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      if decision_owns_park(decisions[i], x) then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for i : 0 .. REPLAY_CREDITS - 1 do
+    if i < rend_count then
+      if rends[i].park & rends[i].slot = x then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- group of the parking slots that an accepted replay owns
+function group_replays(g : group_t) : 0 .. SLOTS;
+var
+  n : 0 .. SLOTS;
+begin
+  n := 0;
+  for s : stage_t do
+    for x : slot_t do
+      if op_owns_park(stage[s], s, x) then
+        if stage[s].group = g then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      for x : slot_t do
+        if decision_owns_park(decisions[i], x) then
+          if decisions[i].group = g then
+            n := n + 1;
+          end;
+        end;
+      end;
+    end;
+  end;
+  for i : 0 .. REPLAY_CREDITS - 1 do
+    if i < rend_count then
+      if rends[i].park & rends[i].group = g then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function row_entries(y : slot_t) : 0 .. CHILDREN;
+var
+  n : 0 .. CHILDREN;
+begin
+  n := 0;
+  for c : child_t do
+    if dir[y].parked[c] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- parked entries of the chunks of group g, owned or draining
+function group_parked(g : group_t) : 0 .. SLOTS;
+var
+  n : 0 .. SLOTS;
+begin
+  n := 0;
+  for cp : copy_t do
+    if map[g][cp].state = M_OWNED then
+      n := n + row_entries(map[g][cp].slot);
+    end;
+  end;
+  for i : 0 .. SLOTS - 1 do
+    if i < drain_count then
+      if drain[i].group = g then
+        n := n + row_entries(drain[i].slot);
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- replays of chunk x from the pending bit to their decision in stage T
+function replays_outstanding(x : slot_t) : 0 .. 4;
+var
+  n : 0 .. 4;
+begin
+  n := (replay_pending[x] ? 1 : 0);
+  for s : stage_t do
+    if stage[s].valid then
+      if stage[s].kind = OP_REPLAY & stage[s].slot = x then
+        if s != T then
+          n := n + 1;
+        elsif stage[s].verdict = CV_REPLAY then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function replay_ops() : credit_t;
+var
+  n : 0 .. 3 + DECISION_DEPTH + REPLAY_CREDITS;
+begin
+  n := rend_count;
+  for s : stage_t do
+    if stage[s].valid then
+      if stage[s].kind = OP_REPLAY then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      if decisions[i].action != ACT_DROP then
+        if !isundefined(decisions[i].replay) then
+          if decisions[i].replay then
+            n := n + 1;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function decisions_of(replay : boolean) : 0 .. DECISION_DEPTH + REPLAY_CREDITS;
+var
+  n : 0 .. DECISION_DEPTH + REPLAY_CREDITS;
+  r : boolean;
+begin
+  n := 0;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      r := false;
+      if decisions[i].action != ACT_DROP then
+        if !isundefined(decisions[i].replay) then
+          r := decisions[i].replay;
+        end;
+      end;
+      if r = replay then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function decision_limit() : 0 .. DECISION_DEPTH + REPLAY_CREDITS;
+begin
+  return DECISION_DEPTH + (CHILD_ORDER = 1 ? REPLAY_CREDITS : 0);
+end;
+
 -- A row holds data of the slot's current allocation, as the next read sees
 -- it with in-flight writes forwarded.
 function row_current(x : slot_t; r : row_t) : boolean;
@@ -275,6 +596,25 @@ begin
     end;
   end;
   return row_ok[x][r];
+end;
+
+-- Children folded in order on a chunk row, as the next read sees it
+function row_folds(x : slot_t; r : row_t) : cursor_t;
+begin
+  for i : 1 .. LATENCY do
+    if rmw[i].valid then
+      if rmw[i].slot = x & rmw[i].row = r then
+        return rmw[i].value;
+      end;
+    end;
+  end;
+  return row_value[x][r];
+end;
+
+function park_rows_written(p : slot_t) : boolean;
+begin
+  return (forall r : row_t do row_ok[p][r] end)
+         & !(exists i : 1 .. LATENCY do rmw[i].valid & rmw[i].slot = p end);
 end;
 
 procedure clear_op(var op : op_t);
@@ -319,7 +659,7 @@ end;
 procedure push_decision(action : action_t; x : slot_t; g : gen_t;
                         first : boolean; last : boolean);
 begin
-  assert dec_count < DECISION_DEPTH "decision FIFO overflow";
+  assert dec_count < decision_limit() "decision FIFO overflow";
   undefine decisions[dec_count];
   decisions[dec_count].action := action;
   if action != ACT_DROP then
@@ -331,39 +671,233 @@ begin
   dec_count := dec_count + 1;
 end;
 
+-- Fold order of the rows of the decision just pushed
+procedure order_decision(order : order_t; c : child_t);
+begin
+  decisions[dec_count - 1].order := order;
+  decisions[dec_count - 1].child := c;
+end;
+
+procedure push_replay_decision(op : op_t; accept : boolean);
+var
+  d : decision_t;
+begin
+  assert dec_count < decision_limit() "decision FIFO overflow";
+  undefine d;
+  d.action := ACT_HIT;
+  d.slot   := op.slot;
+  d.gen    := op.gen;
+  d.first  := false;
+  d.replay := true;
+  d.accept := accept;
+  d.group  := op.group;
+  d.park   := op.verdict = CV_REPLAY;
+  if d.park then
+    d.park_slot := op.park_slot;
+    d.park_gen  := op.park_gen;
+    d.order     := ORD_FOLD;
+    d.child     := op.child;
+    d.last      := op.complete;
+  else
+    d.last := false;
+  end;
+  decisions[dec_count] := d;
+  dec_count := dec_count + 1;
+end;
+
+procedure push_replay_end(d : decision_t);
+begin
+  assert rend_count < REPLAY_CREDITS "replay end FIFO overflow";
+  undefine rends[rend_count];
+  rends[rend_count].park := d.park;
+  if d.park then
+    rends[rend_count].slot  := d.park_slot;
+    rends[rend_count].gen   := d.park_gen;
+    rends[rend_count].group := d.group;
+  end;
+  rend_count := rend_count + 1;
+end;
+
+procedure to_quarantine(x : slot_t);
+begin
+  quarantined[x] := true;
+  quar_left[x]   := QUARANTINE;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Stage T
 -- ----------------------------------------------------------------------------
 
 procedure release_slot(x : slot_t);
 begin
-  slot[x].state := S_RELEASING;
-  pending[x]    := false;
+  slot[x].state     := S_RELEASING;
+  pending[x]        := false;
+  replay_pending[x] := false;
   spawn_release(x);
   undefine slot[x].seq;
   undefine slot[x].bits;
+end;
+
+-- a replay of chunk x between its pending bit and the end of its rows
+function replaying(x : slot_t) : boolean;
+begin
+  if replays_outstanding(x) > 0 then
+    return true;
+  end;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      for p : slot_t do
+        if decision_owns_park(decisions[i], p) then
+          if decisions[i].slot = x then
+            return true;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- release of a chunk by poison, expiry or abort, with its covers
+procedure abandon_slot(x : slot_t; cause : event_t);
+begin
+  if ordered(slot[x].group) then
+    if dir_has_entries(x) then
+      ev[cause] := true;
+    end;
+    if replaying(x) then
+      ev[EV_RELEASE_REPLAYING] := true;
+    end;
+  end;
+  release_slot(x);
+end;
+
+procedure open_chunk(op : op_t; x : slot_t);
+begin
+  slot[x].state := S_ACCUM;
+  slot[x].gen   := op.gen;
+  slot[x].group := op.group;
+  slot[x].seq   := op.seq;
+  slot[x].epoch := op.epoch;
+  for c : child_t do
+    slot[x].bits[c] := (c = op.child);
+  end;
+  if children(op.group) = 1 then
+    slot[x].state := S_COMPLETING;
+  end;
+end;
+
+-- Stage T holds the chunk in its own view unless its release is on the way.
+function tracker_live(x : slot_t; g : gen_t) : boolean;
+begin
+  if isundefined(slot[x].gen) then
+    return false;
+  end;
+  return slot[x].gen = g & slot[x].state != S_RELEASING;
+end;
+
+procedure stage_t_ordered(op : op_t);
+var
+  x    : slot_t;
+  c    : child_t;
+  live : boolean;
+begin
+  x    := op.slot;
+  c    := op.child;
+  live := tracker_live(x, op.gen);
+  switch op.verdict
+  case CV_OPEN_PARK:
+    open_chunk(op, x);
+    push_decision(ACT_NEW, op.park_slot, op.park_gen, true, false);
+    order_decision(ORD_PARK, c);
+  case CV_FOLD:
+    if op.action = ACT_NEW then
+      open_chunk(op, x);
+      push_decision(ACT_NEW, x, op.gen, true, false);
+      order_decision(ORD_FOLD, 0);
+    elsif live then
+      assert slot[x].state = S_ACCUM & !slot[x].bits[c]
+        "fold against the tracker's bitmap";
+      slot[x].bits[c] := true;
+      if op.complete then
+        slot[x].state := S_COMPLETING;
+      end;
+      if op.next then
+        replay_pending[x] := true;
+        ev[EV_FOLD_NEXT]  := true;
+      end;
+      if c = 0 then
+        ev[EV_FOLD_OPEN] := true;
+      end;
+      push_decision(ACT_HIT, x, op.gen, c = 0, op.complete);
+      order_decision(ORD_FOLD, c);
+    else
+      push_decision(ACT_DROP, 0, 0, false, false);
+    end;
+  case CV_PARK:
+    if live then
+      assert slot[x].state = S_ACCUM & !slot[x].bits[c]
+        "park against the tracker's bitmap";
+      slot[x].bits[c] := true;
+    end;
+    push_decision(ACT_NEW, op.park_slot, op.park_gen, true, false);
+    order_decision(ORD_PARK, c);
+  case CV_DROP:
+    if op.dup & live then
+      assert slot[x].state = S_ACCUM & slot[x].bits[c]
+        "duplicate against the tracker's bitmap";
+    end;
+    push_decision(ACT_DROP, 0, 0, false, false);
+  end;
+end;
+
+procedure stage_t_replay(op : op_t);
+var
+  x      : slot_t;
+  accept : boolean;
+begin
+  x      := op.slot;
+  accept := false;
+  if op.verdict = CV_REPLAY then
+    if tracker_live(x, op.gen) then
+      assert slot[x].state = S_ACCUM & slot[x].bits[op.child]
+        "replay against the tracker's bitmap";
+      accept := true;
+      if op.complete then
+        slot[x].state := S_COMPLETING;
+        ev[EV_REPLAY_COMPLETE] := true;
+      end;
+      if op.next then
+        replay_pending[x] := true;
+        ev[EV_REPLAY_NEXT] := true;
+      end;
+    else
+      ev[EV_REPLAY_DISCARD] := true;
+    end;
+  end;
+  push_replay_decision(op, accept);
 end;
 
 procedure stage_t_hdr(op : op_t);
 var
   x : slot_t;
 begin
+  if !isundefined(op.verdict) then
+    if op.verdict != CV_NONE then
+      stage_t_ordered(op);
+      if op.ack then
+        spawn_slot_op(OP_ACK, op.ack_slot, op.ack_gen);
+        spawn[spawn_count - 1].child := op.child;
+      end;
+      return;
+    end;
+  end;
   switch op.action
   case ACT_DROP:
     push_decision(ACT_DROP, 0, 0, false, false);
   case ACT_NEW:
     x := op.slot;
-    slot[x].state := S_ACCUM;
-    slot[x].gen   := op.gen;
-    slot[x].group := op.group;
-    slot[x].seq   := op.seq;
-    slot[x].epoch := op.epoch;
-    for c : child_t do
-      slot[x].bits[c] := (c = op.child);
-    end;
-    if children(op.group) = 1 then
-      slot[x].state := S_COMPLETING;
-    end;
+    open_chunk(op, x);
     push_decision(ACT_NEW, x, op.gen, true, children(op.group) = 1);
   case ACT_HIT:
     x := op.slot;
@@ -393,6 +927,10 @@ var
 begin
   if op.kind = OP_HDR then
     stage_t_hdr(op);
+    return;
+  end;
+  if op.kind = OP_REPLAY then
+    stage_t_replay(op);
     return;
   end;
   if op.kind = OP_WALK_ABORT & op.action = ACT_DROP then
@@ -426,13 +964,17 @@ begin
         release_slot(x);
       end;
     end;
-  case OP_POISON, OP_WALK_ABORT:
+  case OP_POISON:
     if slot[x].state != S_RELEASING then
-      release_slot(x);
+      abandon_slot(x, EV_POISON_PARKED);
+    end;
+  case OP_WALK_ABORT:
+    if slot[x].state != S_RELEASING then
+      abandon_slot(x, EV_ABORT_PARKED);
     end;
   case OP_EXPIRE:
     if slot[x].state = S_ACCUM | slot[x].state = S_HOLD then
-      release_slot(x);
+      abandon_slot(x, EV_EXPIRE_PARKED);
     end;
   end;
 end;
@@ -441,12 +983,8 @@ end;
 -- Stage A
 -- ----------------------------------------------------------------------------
 
-procedure allocate(var op : op_t);
-var
-  x : slot_t;
-  g : group_t;
+procedure take_slot(g : group_t; var x : slot_t);
 begin
-  g := op.group;
   x := free_list[0];
   for i : 0 .. SLOTS - 1 do
     if i + 1 < free_count then
@@ -459,16 +997,175 @@ begin
   gen[x]      := (gen[x] + 1) % GENS;
   poisoned[x] := false;
   for r : row_t do
-    row_ok[x][r] := false;
+    row_ok[x][r]    := false;
+    row_value[x][r] := 0;
   end;
+  grp[g].used := grp[g].used + 1;
+end;
+
+procedure used_down(g : group_t);
+begin
+  grp[g].used := grp[g].used - 1;
+  if grp[g].used = 0 & (grp[g].state = GS_DRAINING | grp[g].state = GS_ABORTING) then
+    idle_seen := true;
+  end;
+end;
+
+procedure allocate(var op : op_t);
+var
+  x : slot_t;
+  g : group_t;
+begin
+  g := op.group;
+  take_slot(g, x);
   map[g][copy_of(op.seq)].state := M_OWNED;
   map[g][copy_of(op.seq)].slot  := x;
   map[g][copy_of(op.seq)].lap   := lap_of(op.seq);
-  grp[g].used := grp[g].used + 1;
+
+  -- every allocation writes the directory row whole
+  if CHILD_ORDER = 1 then
+    dir[x].cursor := 0;
+    for c : child_t do
+      dir[x].parked[c] := false;
+      undefine dir[x].park[c];
+    end;
+  end;
 
   op.action := ACT_NEW;
   op.slot   := x;
   op.gen    := gen[x];
+end;
+
+-- parking slot for child op.child of chunk x
+procedure take_parking(var op : op_t; x : slot_t);
+var
+  p : slot_t;
+begin
+  take_slot(op.group, p);
+  assert !parking[p] "parking slot taken twice";
+  parking[p] := true;
+  dir[x].parked[op.child] := true;
+  dir[x].park[op.child]   := p;
+  op.park_slot := p;
+  op.park_gen  := gen[p];
+end;
+
+procedure release_parking(p : slot_t; g : group_t);
+begin
+  assert parking[p] "parking slot released twice";
+  parking[p] := false;
+  gen[p]     := (gen[p] + 1) % GENS;
+  to_quarantine(p);
+  used_down(g);
+  if grp[g].used = 0 & (grp[g].state = GS_DRAINING | grp[g].state = GS_ABORTING) then
+    ev[EV_IDLE_BY_PARK] := true;
+  end;
+end;
+
+-- verdict for a contribution to an open ordered chunk
+procedure stage_a_place(var op : op_t);
+var
+  x : slot_t;
+  c : child_t;
+  n : 1 .. CHILDREN;
+  g : group_t;
+begin
+  x := op.slot;
+  c := op.child;
+  g := op.group;
+  n := children(g);
+  if dir[x].cursor = n then
+    return;
+  end;
+  if c < dir[x].cursor | dir[x].parked[c] then
+    op.verdict := CV_DROP;
+    op.dup     := true;
+    ev[EV_DUPLICATE] := true;
+  elsif c = dir[x].cursor then
+    op.verdict    := CV_FOLD;
+    dir[x].cursor := c + 1;
+    op.complete   := c + 1 = n;
+    op.next       := false;
+    if c + 1 < n then
+      op.next := dir[x].parked[c + 1];
+    end;
+  elsif grp[g].used < QUOTA & free_count > 0 then
+    take_parking(op, x);
+    op.verdict := CV_PARK;
+    ev[EV_PARK] := true;
+    if grp[g].state = GS_DRAINING then
+      ev[EV_PARK_DRAINING] := true;
+    end;
+  else
+    op.verdict := CV_DROP;
+    op.dup     := false;
+    ev[EV_NO_SLOT] := true;
+  end;
+end;
+
+-- A child above 0 opens its chunk by parking, which takes two slots.
+procedure stage_a_open(var op : op_t);
+var
+  g : group_t;
+begin
+  g := op.group;
+  if !ordered(g) | op.child = 0 then
+    if grp[g].used < QUOTA & free_count > 0 then
+      allocate(op);
+      if ordered(g) then
+        dir[op.slot].cursor := 1;
+        op.verdict  := CV_FOLD;
+        op.complete := children(g) = 1;
+        op.next     := false;
+      end;
+    end;
+  elsif grp[g].used + 2 <= QUOTA & free_count >= 2 then
+    allocate(op);
+    take_parking(op, op.slot);
+    op.verdict := CV_OPEN_PARK;
+    ev[EV_OPEN_PARK] := true;
+  else
+    ev[EV_NO_SLOT] := true;
+  end;
+end;
+
+procedure stage_a_replay(var op : op_t);
+var
+  x : slot_t;
+  c : cursor_t;
+  n : 1 .. CHILDREN;
+begin
+  x := op.slot;
+  n := children(op.group);
+  op.verdict := CV_DROP;
+  c := dir[x].cursor;
+  if gen[x] = op.gen & c < n then
+    if dir[x].parked[c] then
+      op.verdict   := CV_REPLAY;
+      op.child     := c;
+      op.park_slot := dir[x].park[c];
+      op.park_gen  := gen[op.park_slot];
+      op.complete  := c + 1 = n;
+      op.next      := false;
+      if c + 1 < n then
+        op.next := dir[x].parked[c + 1];
+      end;
+      dir[x].parked[c] := false;
+      undefine dir[x].park[c];
+      dir[x].cursor := c + 1;
+      ev[EV_REPLAY_ACCEPT] := true;
+    end;
+  end;
+  if op.verdict = CV_DROP then
+    ev[EV_REPLAY_REJECT] := true;
+  end;
+end;
+
+procedure stage_a_prel(op : op_t);
+begin
+  assert gen[op.slot] = op.gen "parking release of a slot of another generation";
+  ev[EV_PREL] := true;
+  release_parking(op.slot, op.group);
 end;
 
 procedure stage_a_decide(var op : op_t);
@@ -481,6 +1178,9 @@ begin
   g := op.group;
   op.action := ACT_DROP;
   op.ack    := false;
+  if ordered(g) then
+    op.verdict := CV_NONE;
+  end;
 
   -- header-level drops
   if grp[g].state = GS_FREE then
@@ -509,10 +1209,13 @@ begin
       op.action := ACT_HIT;
       op.slot   := m.slot;
       op.gen    := gen[m.slot];
+      if ordered(g) then
+        stage_a_place(op);
+      end;
     end;
   elsif m.state = M_UNUSED | (m.state = M_RELEASED & lap_newer(lap_of(op.seq), m.lap)) then
-    if grp[g].state = GS_ACTIVE & grp[g].used < QUOTA & free_count > 0 then
-      allocate(op);
+    if grp[g].state = GS_ACTIVE then
+      stage_a_open(op);
     end;
   end;
 end;
@@ -531,13 +1234,55 @@ begin
     "release of a copy the slot does not own";
   map[g][op.copy].state := M_RELEASED;
   undefine map[g][op.copy].slot;
-  grp[g].used := grp[g].used - 1;
   gen[x]      := (gen[x] + 1) % GENS;
   pending[x]  := false;
-  quarantined[x] := true;
-  quar_left[x]   := QUARANTINE;
-  if grp[g].used = 0 & (grp[g].state = GS_DRAINING | grp[g].state = GS_ABORTING) then
-    idle_seen := true;
+
+  -- The row keeps its parked entries until the drainer has released them,
+  -- so the chunk slot waits in the drain FIFO instead of the quarantine.
+  if CHILD_ORDER = 1 & dir_has_entries(x) then
+    assert drain_slot_count(x) = 0 "chunk slot twice in the drain FIFO";
+    drain[drain_count].slot  := x;
+    drain[drain_count].group := g;
+    drain_count := drain_count + 1;
+    ev[EV_DRAIN_JOIN] := true;
+  else
+    to_quarantine(x);
+  end;
+  used_down(g);
+end;
+
+-- one step of the drainer, in a cycle that leaves stage A free
+procedure drainer_step();
+var
+  x     : slot_t;
+  g     : group_t;
+  found : boolean;
+begin
+  if drain_count = 0 then
+    return;
+  end;
+  x     := drain[0].slot;
+  g     := drain[0].group;
+  found := false;
+  for c : child_t do
+    if !found & dir[x].parked[c] then
+      found := true;
+      release_parking(dir[x].park[c], g);
+      dir[x].parked[c] := false;
+      undefine dir[x].park[c];
+      ev[EV_DRAIN_ENTRY] := true;
+    end;
+  end;
+  if !found then
+    to_quarantine(x);
+    for i : 0 .. SLOTS - 1 do
+      if i + 1 < drain_count then
+        drain[i] := drain[i + 1];
+      end;
+    end;
+    undefine drain[drain_count - 1];
+    drain_count := drain_count - 1;
+    ev[EV_DRAIN_DONE] := true;
   end;
 end;
 
@@ -568,6 +1313,10 @@ begin
     end;
   case OP_RELEASE:
     stage_a_release(op);
+  case OP_REPLAY:
+    stage_a_replay(op);
+  case OP_PREL:
+    stage_a_prel(op);
   case OP_MODIFY:
     grp[g].state := GS_DRAINING;
     idle_seen    := (grp[g].used = 0);
@@ -665,21 +1414,85 @@ begin
   end;
 end;
 
--- Spawned ops first, then headers, then background ops, which take every
--- fourth issue slot while they wait.
+procedure pop_replay_end();
+begin
+  for i : 0 .. REPLAY_CREDITS - 1 do
+    if i + 1 < rend_count then
+      rends[i] := rends[i + 1];
+    end;
+  end;
+  undefine rends[rend_count - 1];
+  rend_count := rend_count - 1;
+  replay_out := replay_out - 1;
+end;
+
+function replay_ready() : boolean;
+begin
+  return replay_out < REPLAY_CREDITS & exists x : slot_t do replay_pending[x] end;
+end;
+
+-- parking release of the oldest replay end
+procedure take_parking_release(var op : op_t);
+begin
+  op.valid := true;
+  op.kind  := OP_PREL;
+  op.group := rends[0].group;
+  op.slot  := rends[0].slot;
+  op.gen   := rends[0].gen;
+  pop_replay_end();
+end;
+
+-- replay of the lowest pending chunk
+procedure take_replay(var op : op_t);
+var
+  found : boolean;
+begin
+  found := false;
+  for x : slot_t do
+    if !found & replay_pending[x] then
+      found := true;
+      replay_pending[x] := false;
+      op.valid := true;
+      op.kind  := OP_REPLAY;
+      op.group := slot[x].group;
+      op.slot  := x;
+      op.gen   := slot[x].gen;
+    end;
+  end;
+  replay_out := replay_out + 1;
+end;
+
+-- Spawned ops first, then parking releases and replays, then headers, then
+-- background ops, which take every fourth issue slot while they wait.
 procedure issue(var op : op_t);
 begin
   clear_op(op);
-  if spawn_count > 0 then
-    spawn_age := 0;
-    op := spawn[0];
-    for i : 0 .. SPAWN_DEPTH - 1 do
-      if i + 1 < spawn_count then
-        spawn[i] := spawn[i + 1];
+
+  -- an end without a parking slot only returns its credit
+  for i : 0 .. REPLAY_CREDITS - 1 do
+    if rend_count > 0 then
+      if !rends[0].park then
+        pop_replay_end();
       end;
     end;
-    undefine spawn[spawn_count - 1];
-    spawn_count := spawn_count - 1;
+  end;
+
+  if spawn_count > 0 | rend_count > 0 | replay_ready() then
+    if spawn_count > 0 then
+      spawn_age := 0;
+      op := spawn[0];
+      for i : 0 .. SPAWN_DEPTH - 1 do
+        if i + 1 < spawn_count then
+          spawn[i] := spawn[i + 1];
+        end;
+      end;
+      undefine spawn[spawn_count - 1];
+      spawn_count := spawn_count - 1;
+    elsif rend_count > 0 then
+      take_parking_release(op);
+    else
+      take_replay(op);
+    end;
     if background_ready() & bg_streak < 3 then
       bg_streak := bg_streak + 1;
     end;
@@ -726,6 +1539,9 @@ begin
   end;
   x := e.slot;
   row_ok[x][e.row] := (e.gen = gen[x]);
+  if !isundefined(e.value) & e.gen = gen[x] then
+    row_value[x][e.row] := e.value;
+  end;
 
   -- The completion row passed its check at issue, but the slot may have been
   -- released since, so the generation is checked again before the result is
@@ -757,6 +1573,69 @@ begin
   dec_count := dec_count - 1;
 end;
 
+procedure end_replay(d : decision_t);
+begin
+  push_replay_end(d);
+  pop_decision();
+  rep_row := 0;
+end;
+
+-- A replay takes its rows itself, at their phases, once every row of its
+-- parking slot is written.  It ends, with one replay end, on its last row,
+-- when it was not accepted, or when its chunk is stale.
+procedure issue_replay_row(var e : rmw_t; fault : boolean);
+var
+  d : decision_t;
+  r : row_t;
+  x : slot_t;
+  p : slot_t;
+begin
+  d := decisions[0];
+  x := d.slot;
+  r := rep_row;
+  if !d.accept | gen[x] != d.gen then
+    if d.accept then
+      if r = 0 then
+        ev[EV_REPLAY_STALE_BEFORE] := true;
+      else
+        ev[EV_REPLAY_STALE_DURING] := true;
+      end;
+    end;
+    end_replay(d);
+    return;
+  end;
+  p := d.park_slot;
+  if r = 0 & !park_rows_written(p) then
+    ev[EV_REPLAY_WAIT] := true;
+    return;
+  end;
+  if phase != r % 4 then
+    return;
+  end;
+
+  assert gen[p] = d.park_gen & row_ok[p][r] & row_value[p][r] = d.child
+    "replay read another child's parked row";
+  assert row_current(x, r) "row added to another chunk's data";
+  assert row_folds(x, r) = d.child "fold out of child order";
+  e.valid := true;
+  e.slot  := x;
+  e.gen   := d.gen;
+  e.row   := r;
+  e.last  := d.last & r = ROWS - 1;
+  e.value := d.child + 1;
+  if fault & errors > 0 & !poisoned[x] then
+    errors      := errors - 1;
+    poisoned[x] := true;
+    spawn_slot_op(OP_POISON, x, d.gen);
+    ev[EV_REPLAY_POISON] := true;
+  end;
+  if r = ROWS - 1 then
+    end_replay(d);
+  else
+    rep_row := r + 1;
+  end;
+end;
+
 -- Row r is read only at phase r mod 4, and the generation is checked there.
 procedure issue_row(var e : rmw_t; fault : boolean);
 var
@@ -766,10 +1645,21 @@ var
 begin
   undefine e;
   e.valid := false;
-  if pay_count = 0 | dec_count = 0 then
+  if dec_count = 0 then
     return;
   end;
   d := decisions[0];
+  if d.action != ACT_DROP then
+    if !isundefined(d.replay) then
+      if d.replay then
+        issue_replay_row(e, fault);
+        return;
+      end;
+    end;
+  end;
+  if pay_count = 0 then
+    return;
+  end;
   r := payload[0];
   if d.action = ACT_DROP then
     pop_payload();
@@ -787,6 +1677,16 @@ begin
       e.gen   := d.gen;
       e.row   := r;
       e.last  := d.last & r = ROWS - 1;
+      if !isundefined(d.order) then
+        if d.order = ORD_PARK then
+          e.value := d.child;
+        elsif d.first then
+          e.value := 1;
+        else
+          assert row_folds(x, r) = d.child "fold out of child order";
+          e.value := d.child + 1;
+        end;
+      end;
       if fault & errors > 0 & !d.first & !poisoned[x] then
         errors      := errors - 1;
         poisoned[x] := true;
@@ -832,6 +1732,11 @@ begin
     if phase = (b_row + 3) % 4 then
       assert row_ok[b_slot][b_row] & (gen[b_slot] = b_gen | !owned(b_slot))
         "result read from another chunk's row";
+      if gen[b_slot] = b_gen & ordered(slot[b_slot].group) then
+        assert row_value[b_slot][b_row] = children(slot[b_slot].group)
+          "result without every child folded in order";
+        ev[EV_ORDERED_RESULT] := true;
+      end;
       if b_row = ROWS - 1 then
         b_state := B_EGRESS;
       else
@@ -863,8 +1768,13 @@ begin
   end;
   if op.kind = OP_HDR & !isundefined(op.ack) then
     if op.ack then
-      return op.ack_slot = x;
+      if op.ack_slot = x then
+        return true;
+      end;
     end;
+  end;
+  if !isundefined(op.park_slot) then
+    return op.park_slot = x;
   end;
   return false;
 end;
@@ -874,8 +1784,11 @@ begin
   return (exists s : stage_t do op_refers(stage[s], x) end)
          | (exists i : 0 .. SPAWN_DEPTH - 1 do i < spawn_count & op_refers(spawn[i], x) end)
          | (expire_wait & op_refers(expire_op, x))
-         | (exists i : 0 .. DECISION_DEPTH - 1 do
-              i < dec_count & decisions[i].action != ACT_DROP & decisions[i].slot = x end)
+         | (exists i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+              i < dec_count & decisions[i].action != ACT_DROP
+              & (decisions[i].slot = x | decision_owns_park(decisions[i], x)) end)
+         | (exists i : 0 .. REPLAY_CREDITS - 1 do
+              i < rend_count & rends[i].park & rends[i].slot = x end)
          | (exists i : 1 .. LATENCY do rmw[i].valid & rmw[i].slot = x end)
          | (b_state != B_IDLE & b_slot = x);
 end;
@@ -889,8 +1802,10 @@ begin
       gen[x] := 0;
       undefine slot[x];
       for r : row_t do
-        row_ok[x][r] := false;
+        row_ok[x][r]    := false;
+        row_value[x][r] := 0;
       end;
+      dir[x].cursor := 0;
     end;
   end;
 end;
@@ -912,6 +1827,10 @@ begin
   pay_count := 0;
   undefine decisions;
   dec_count := 0;
+  replay_out := 0;
+  undefine rends;
+  rend_count := 0;
+  rep_row    := 0;
 
   for s : stage_t do
     clear_op(stage[s]);
@@ -937,7 +1856,19 @@ begin
       map[g][cp].state := M_UNUSED;
     end;
   end;
+  undefine drain;
+  drain_count := 0;
   for x : slot_t do
+    dir[x].cursor := 0;
+    for c : child_t do
+      dir[x].parked[c] := false;
+      undefine dir[x].park[c];
+    end;
+    parking[x]        := false;
+    replay_pending[x] := false;
+    for r : row_t do
+      row_value[x][r] := 0;
+    end;
     gen[x]         := 0;
     free_list[x]   := x;
     quarantined[x] := false;
@@ -964,6 +1895,9 @@ begin
   command  := C_IDLE;
   expiries := EXPIRIES;
   errors   := ERRORS;
+  for v : event_t do
+    ev[v] := false;
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -1063,6 +1997,11 @@ ruleset valid : boolean; fault : boolean do
       end;
     end;
 
+    -- drainer in the cycles between stage A ops
+    if phase % 2 = 0 then
+      drainer_step();
+    end;
+
     -- command engine waits
     if command = C_DRAIN & idle_seen then
       command   := C_CLEAR;
@@ -1109,6 +2048,37 @@ ruleset valid : boolean; fault : boolean do
 
     phase := (phase + 1) % 4;
     normalize();
+
+    -- child-order events, cleared so that no state keeps them
+    cover "a contribution parks"                  CHILD_ORDER = 0 | ev[EV_PARK];
+    cover "a contribution opens a chunk by parking" CHILD_ORDER = 0 | ev[EV_OPEN_PARK];
+    cover "a park finds no slot"                  CHILD_ORDER = 0 | ev[EV_NO_SLOT];
+    cover "stage A drops a duplicate"             CHILD_ORDER = 0 | ev[EV_DUPLICATE];
+    cover "child 0 folds into a parked chunk"     CHILD_ORDER = 0 | ev[EV_FOLD_OPEN];
+    cover "a fold sets the replay-pending bit"    CHILD_ORDER = 0 | ev[EV_FOLD_NEXT];
+    cover "a park joins a draining group"         CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_PARK_DRAINING];
+    cover "stage A accepts a replay"              CHILD_ORDER = 0 | ev[EV_REPLAY_ACCEPT];
+    cover "stage A rejects a replay"              CHILD_ORDER = 0 | ev[EV_REPLAY_REJECT];
+    cover "a replay sets the next pending bit"    CHILD_ORDER = 0 | ev[EV_REPLAY_NEXT];
+    cover "a replay completes its chunk"          CHILD_ORDER = 0 | ev[EV_REPLAY_COMPLETE];
+    cover "the tracker discards an accepted replay" CHILD_ORDER = 0 | ev[EV_REPLAY_DISCARD];
+    cover "a replay waits for its parked rows"    CHILD_ORDER = 0 | ev[EV_REPLAY_WAIT];
+    cover "a replay is stale before its rows"     CHILD_ORDER = 0 | ev[EV_REPLAY_STALE_BEFORE];
+    cover "a replay is stale during its rows"     CHILD_ORDER = 0 | ev[EV_REPLAY_STALE_DURING];
+    cover "a replay row poisons its chunk"        CHILD_ORDER = 0 | ERRORS = 0 | ev[EV_REPLAY_POISON];
+    cover "a parking release is executed"         CHILD_ORDER = 0 | ev[EV_PREL];
+    cover "a released chunk joins the drain FIFO" CHILD_ORDER = 0 | ev[EV_DRAIN_JOIN];
+    cover "the drainer releases an entry"         CHILD_ORDER = 0 | ev[EV_DRAIN_ENTRY];
+    cover "the drainer frees a chunk slot"        CHILD_ORDER = 0 | ev[EV_DRAIN_DONE];
+    cover "a poisoned chunk has parked entries"   CHILD_ORDER = 0 | ERRORS = 0 | ev[EV_POISON_PARKED];
+    cover "an expired chunk has parked entries"   CHILD_ORDER = 0 | EXPIRIES = 0 | ev[EV_EXPIRE_PARKED];
+    cover "an aborted chunk has parked entries"   CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_ABORT_PARKED];
+    cover "a chunk is released during a replay"   CHILD_ORDER = 0 | ev[EV_RELEASE_REPLAYING];
+    cover "an ordered result is read"             CHILD_ORDER = 0 | ev[EV_ORDERED_RESULT];
+    cover "a parking release ends the group's use" CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_IDLE_BY_PARK];
+    for v : event_t do
+      ev[v] := false;
+    end;
   end;
 end;
 
@@ -1116,15 +2086,17 @@ end;
 -- Properties
 -- ----------------------------------------------------------------------------
 
-invariant "every slot is free, quarantined or owned, exactly once"
+invariant "every slot is free, quarantined, owned, parked, replayed or draining, exactly once"
   forall x : slot_t do
-    in_free_list(x) + (quarantined[x] ? 1 : 0) + owner_count(x) = 1
+    in_free_list(x) + (quarantined[x] ? 1 : 0) + owner_count(x)
+    + (CHILD_ORDER = 1 ? dir_count(x) + replay_count(x) + drain_slot_count(x) : 0) = 1
   end;
 
-invariant "used count matches owned copies"
+invariant "used count matches owned copies, parked entries and replayed slots"
   forall g : group_t do
     grp[g].used = (map[g][0].state = M_OWNED ? 1 : 0)
                   + (map[g][1].state = M_OWNED ? 1 : 0)
+                  + (CHILD_ORDER = 1 ? group_parked(g) + group_replays(g) : 0)
   end;
 
 invariant "no pending result for a released slot"
@@ -1167,3 +2139,69 @@ invariant "a background op loses at most three slots to headers" bg_passed <= 3;
 invariant "a spawned op is issued in the next slot"              spawn_age <= 2;
 invariant "a header is issued in time"                           hdr_age < WAIT_LIMIT;
 invariant "a background op is issued in time"                    bg_age < WAIT_LIMIT;
+
+-- ----------------------------------------------------------------------------
+-- Child-order properties
+-- ----------------------------------------------------------------------------
+
+function quiesce() : boolean;
+begin
+  return !in_loaded & !hdr_wait & pay_count = 0 & dec_count = 0
+         & spawn_count = 0 & rend_count = 0 & replay_out = 0 & !expire_wait
+         & drain_count = 0 & b_state = B_IDLE
+         & (forall s : stage_t do !stage[s].valid end)
+         & (forall i : 1 .. LATENCY do !rmw[i].valid end)
+         & (forall x : slot_t do !quarantined[x] & !replay_pending[x] & !pending[x] end);
+end;
+
+invariant "a parking slot is held by one directory entry or one replay until its release"
+  CHILD_ORDER = 0
+  | forall x : slot_t do
+      parking[x] = (dir_count(x) + replay_count(x) = 1)
+    end;
+
+function accounted() : 0 .. SLOTS * (2 + GROUPS * 2 + SLOTS * CHILDREN);
+var
+  n : 0 .. SLOTS * (2 + GROUPS * 2 + SLOTS * CHILDREN);
+begin
+  n := free_count;
+  for x : slot_t do
+    n := n + owner_count(x) + dir_count(x) + drain_slot_count(x);
+  end;
+  return n;
+end;
+
+invariant "at quiesce free, owned, parked and draining slots add up to SLOTS"
+  CHILD_ORDER = 0 | (quiesce() -> accounted() = SLOTS);
+
+invariant "directory entries belong to an owned or draining chunk"
+  CHILD_ORDER = 0
+  | forall y : slot_t do
+      dir_has_entries(y) -> (owned(y) | drain_slot_count(y) = 1)
+    end;
+
+invariant "packet decisions keep within the packet credits"
+  decisions_of(false) <= DECISION_DEPTH;
+
+invariant "replay decisions keep within the reserved entries"
+  CHILD_ORDER = 0 | decisions_of(true) <= REPLAY_CREDITS;
+
+invariant "every replay credit is held by a replay op, decision or end"
+  CHILD_ORDER = 0 | replay_out = replay_ops();
+
+invariant "a chunk has at most one replay outstanding"
+  CHILD_ORDER = 0
+  | forall x : slot_t do
+      replays_outstanding(x) <= 1
+    end;
+
+invariant "a replay is pending only for an accumulating chunk"
+  forall x : slot_t do
+    replay_pending[x] -> (owned(x) & !isundefined(slot[x].state) & slot[x].state = S_ACCUM)
+  end;
+
+cover "both replay credits are held"
+  CHILD_ORDER = 0 | replay_out = REPLAY_CREDITS;
+
+cover "quiesce with a parked entry"
+  CHILD_ORDER = 0 | (quiesce() & exists x : slot_t do parking[x] end);
