@@ -166,6 +166,14 @@ type
     group : group_t;
   end;
 
+  -- owners of every slot and users of every group, counted in one pass
+  tally_t : 0 .. 15;
+  ledger_t : record
+    owners : array [slot_t] of tally_t;
+    parks  : array [slot_t] of tally_t;
+    used   : array [group_t] of tally_t;
+  end;
+
   -- Events of one cycle for the covers, cleared before the state is stored
   event_t : enum { EV_PARK, EV_OPEN_PARK, EV_NO_SLOT, EV_DUPLICATE,
                    EV_FOLD_OPEN, EV_FOLD_NEXT, EV_PARK_DRAINING,
@@ -381,26 +389,7 @@ begin
   return n;
 end;
 
--- An accepted replay owns its parking slot from stage A to the execution of
--- its parking release.  Stage T holds ops already executed by stage A, while
--- a release in stage G or A is not executed yet.
-function op_owns_park(op : op_t; s : stage_t; x : slot_t) : boolean;
-begin
-  if !op.valid then
-    return false;
-  end;
-  if op.kind = OP_REPLAY & s = T then
-    if op.verdict = CV_REPLAY then
-      return op.park_slot = x;
-    end;
-  end;
-  if op.kind = OP_PREL & s != T then
-    return op.slot = x;
-  end;
-  return false;
-end;
-
-function decision_owns_park(d : decision_t; x : slot_t) : boolean;
+function decision_owns_park(var d : decision_t; x : slot_t) : boolean;
 begin
   if d.action = ACT_DROP then
     return false;
@@ -412,103 +401,6 @@ begin
     return d.park_slot = x;
   end;
   return false;
-end;
-
-function replay_count(x : slot_t) : 0 .. 3 + DECISION_DEPTH + 2 * REPLAY_CREDITS;
-var
-  n : 0 .. 3 + DECISION_DEPTH + 2 * REPLAY_CREDITS;
-begin
-  n := 0;
-  for s : stage_t do
-    if op_owns_park(stage[s], s, x) then
-      n := n + 1;
-    end;
-  end;
-  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
-    if i < dec_count then
-      if decision_owns_park(decisions[i], x) then
-        n := n + 1;
-      end;
-    end;
-  end;
-  for i : 0 .. REPLAY_CREDITS - 1 do
-    if i < rend_count then
-      if rends[i].park & rends[i].slot = x then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
--- group of the parking slots that an accepted replay owns
-function group_replays(g : group_t) : 0 .. SLOTS;
-var
-  n : 0 .. SLOTS;
-begin
-  n := 0;
-  for s : stage_t do
-    for x : slot_t do
-      if op_owns_park(stage[s], s, x) then
-        if stage[s].group = g then
-          n := n + 1;
-        end;
-      end;
-    end;
-  end;
-  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
-    if i < dec_count then
-      for x : slot_t do
-        if decision_owns_park(decisions[i], x) then
-          if decisions[i].group = g then
-            n := n + 1;
-          end;
-        end;
-      end;
-    end;
-  end;
-  for i : 0 .. REPLAY_CREDITS - 1 do
-    if i < rend_count then
-      if rends[i].park & rends[i].group = g then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
-function row_entries(y : slot_t) : 0 .. CHILDREN;
-var
-  n : 0 .. CHILDREN;
-begin
-  n := 0;
-  for c : child_t do
-    if dir[y].parked[c] then
-      n := n + 1;
-    end;
-  end;
-  return n;
-end;
-
--- parked entries of the chunks of group g, owned or draining
-function group_parked(g : group_t) : 0 .. SLOTS;
-var
-  n : 0 .. SLOTS;
-begin
-  n := 0;
-  for cp : copy_t do
-    if map[g][cp].state = M_OWNED then
-      n := n + row_entries(map[g][cp].slot);
-    end;
-  end;
-  for i : 0 .. SLOTS - 1 do
-    if i < drain_count then
-      if drain[i].group = g then
-        n := n + row_entries(drain[i].slot);
-      end;
-    end;
-  end;
-  return n;
 end;
 
 -- replays of chunk x from the pending bit to their decision in stage T
@@ -2086,18 +1978,137 @@ end;
 -- Properties
 -- ----------------------------------------------------------------------------
 
-invariant "every slot is free, quarantined, owned, parked, replayed or draining, exactly once"
-  forall x : slot_t do
-    in_free_list(x) + (quarantined[x] ? 1 : 0) + owner_count(x)
-    + (CHILD_ORDER = 1 ? dir_count(x) + replay_count(x) + drain_slot_count(x) : 0) = 1
+procedure count_park(var l : ledger_t; x : slot_t; g : group_t);
+begin
+  l.owners[x] := l.owners[x] + 1;
+  l.parks[x]  := l.parks[x] + 1;
+  l.used[g]   := l.used[g] + 1;
+end;
+
+-- entries of row y, counted for the group of its chunk
+procedure count_row(var l : ledger_t; y : slot_t);
+var
+  found : boolean;
+  g     : group_t;
+begin
+  found := false;
+  for h : group_t do
+    for cp : copy_t do
+      if map[h][cp].state = M_OWNED then
+        if map[h][cp].slot = y then
+          found := true;
+          g := h;
+        end;
+      end;
+    end;
+  end;
+  for i : 0 .. SLOTS - 1 do
+    if i < drain_count then
+      if drain[i].slot = y then
+        found := true;
+        g := drain[i].group;
+      end;
+    end;
+  end;
+  for c : child_t do
+    if dir[y].parked[c] then
+      if found then
+        count_park(l, dir[y].park[c], g);
+      else
+        -- an entry of a dead row still counts as an owner
+        l.owners[dir[y].park[c]] := l.owners[dir[y].park[c]] + 1;
+        l.parks[dir[y].park[c]]  := l.parks[dir[y].park[c]] + 1;
+      end;
+    end;
+  end;
+end;
+
+function ledger() : ledger_t;
+var
+  l : ledger_t;
+begin
+  for x : slot_t do
+    l.owners[x] := (quarantined[x] ? 1 : 0);
+    l.parks[x]  := 0;
+  end;
+  for i : 0 .. SLOTS - 1 do
+    if i < free_count then
+      l.owners[free_list[i]] := l.owners[free_list[i]] + 1;
+    end;
+  end;
+  for h : group_t do
+    l.used[h] := 0;
+    for cp : copy_t do
+      if map[h][cp].state = M_OWNED then
+        l.owners[map[h][cp].slot] := l.owners[map[h][cp].slot] + 1;
+        l.used[h] := l.used[h] + 1;
+      end;
+    end;
+  end;
+  if CHILD_ORDER = 0 then
+    return l;
   end;
 
-invariant "used count matches owned copies, parked entries and replayed slots"
-  forall g : group_t do
-    grp[g].used = (map[g][0].state = M_OWNED ? 1 : 0)
-                  + (map[g][1].state = M_OWNED ? 1 : 0)
-                  + (CHILD_ORDER = 1 ? group_parked(g) + group_replays(g) : 0)
+  -- parked entries, by the group of their chunk
+  for i : 0 .. SLOTS - 1 do
+    if i < drain_count then
+      l.owners[drain[i].slot] := l.owners[drain[i].slot] + 1;
+    end;
   end;
+  for y : slot_t do
+    if dir_has_entries(y) then
+      count_row(l, y);
+    end;
+  end;
+
+  -- An accepted replay owns its parking slot from stage A to the execution
+  -- of its parking release.  Stage T holds ops already executed by stage A,
+  -- while a release in stage G or A is not executed yet.
+  for s : stage_t do
+    if stage[s].valid then
+      if stage[s].kind = OP_REPLAY & s = T then
+        if stage[s].verdict = CV_REPLAY then
+          count_park(l, stage[s].park_slot, stage[s].group);
+        end;
+      elsif stage[s].kind = OP_PREL & s != T then
+        count_park(l, stage[s].slot, stage[s].group);
+      end;
+    end;
+  end;
+  for i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
+    if i < dec_count then
+      if decisions[i].action != ACT_DROP then
+        if !isundefined(decisions[i].replay) then
+          if decisions[i].replay & decisions[i].park then
+            count_park(l, decisions[i].park_slot, decisions[i].group);
+          end;
+        end;
+      end;
+    end;
+  end;
+  for i : 0 .. REPLAY_CREDITS - 1 do
+    if i < rend_count then
+      if rends[i].park then
+        count_park(l, rends[i].slot, rends[i].group);
+      end;
+    end;
+  end;
+  return l;
+end;
+
+-- The three counts share one pass, which is most of the checking time.
+function ledger_agrees() : boolean;
+var
+  l : ledger_t;
+begin
+  l := ledger();
+  return (forall x : slot_t do l.owners[x] = 1 end)
+         & (forall g : group_t do grp[g].used = l.used[g] end)
+         & (CHILD_ORDER = 0 | forall x : slot_t do parking[x] = (l.parks[x] = 1) end);
+end;
+
+invariant "every slot has exactly one owner (free list, quarantine, map copy, directory entry, replay or drain FIFO), the used count of a group counts its owned copies, parked entries and replayed slots, and a slot taken for parking has exactly one parking owner"
+  ledger_agrees();
 
 invariant "no pending result for a released slot"
   forall x : slot_t do
@@ -2153,12 +2164,6 @@ begin
          & (forall i : 1 .. LATENCY do !rmw[i].valid end)
          & (forall x : slot_t do !quarantined[x] & !replay_pending[x] & !pending[x] end);
 end;
-
-invariant "a parking slot is held by one directory entry or one replay until its release"
-  CHILD_ORDER = 0
-  | forall x : slot_t do
-      parking[x] = (dir_count(x) + replay_count(x) = 1)
-    end;
 
 function accounted() : 0 .. SLOTS * (2 + GROUPS * 2 + SLOTS * CHILDREN);
 var
