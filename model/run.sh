@@ -79,6 +79,11 @@ run protocol_inner sbr_protocol --pack-state off -- \
 run pipeline_commands sbr_pipeline --pack-state off --deadlock-detection off --
 run pipeline_faults sbr_pipeline --pack-state off --deadlock-detection off -- \
   PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+run pipeline_child_order sbr_pipeline --pack-state off --deadlock-detection off -- \
+  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3 \
+  COMMANDS=0 EXPIRIES=1 ERRORS=1
+run pipeline_child_abort sbr_pipeline --pack-state off --deadlock-detection off -- \
+  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]

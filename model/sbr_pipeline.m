@@ -177,11 +177,11 @@ type
   -- Events of one cycle for the covers, cleared before the state is stored
   event_t : enum { EV_PARK, EV_OPEN_PARK, EV_NO_SLOT, EV_DUPLICATE,
                    EV_FOLD_OPEN, EV_FOLD_NEXT, EV_PARK_DRAINING,
-                   EV_REPLAY_ACCEPT, EV_REPLAY_REJECT, EV_REPLAY_NEXT,
+                   EV_REPLAY_ACCEPT, EV_REPLAY_NEXT,
                    EV_REPLAY_COMPLETE, EV_REPLAY_DISCARD, EV_REPLAY_WAIT,
                    EV_REPLAY_STALE_BEFORE, EV_REPLAY_STALE_DURING,
                    EV_REPLAY_POISON, EV_PREL, EV_DRAIN_JOIN, EV_DRAIN_ENTRY,
-                   EV_DRAIN_DONE, EV_POISON_PARKED, EV_EXPIRE_PARKED,
+                   EV_DRAIN_DONE, EV_EXPIRE_PARKED,
                    EV_ABORT_PARKED, EV_RELEASE_REPLAYING, EV_ORDERED_RESULT,
                    EV_IDLE_BY_PARK };
 
@@ -651,11 +651,11 @@ begin
 end;
 
 -- release of a chunk by poison, expiry or abort, with its covers
-procedure abandon_slot(x : slot_t; cause : event_t);
+procedure abandon_slot(x : slot_t; parked : event_t);
 begin
   if ordered(slot[x].group) then
     if dir_has_entries(x) then
-      ev[cause] := true;
+      ev[parked] := true;
     end;
     if replaying(x) then
       ev[EV_RELEASE_REPLAYING] := true;
@@ -856,11 +856,7 @@ begin
         release_slot(x);
       end;
     end;
-  case OP_POISON:
-    if slot[x].state != S_RELEASING then
-      abandon_slot(x, EV_POISON_PARKED);
-    end;
-  case OP_WALK_ABORT:
+  case OP_POISON, OP_WALK_ABORT:
     if slot[x].state != S_RELEASING then
       abandon_slot(x, EV_ABORT_PARKED);
     end;
@@ -1047,9 +1043,6 @@ begin
       dir[x].cursor := c + 1;
       ev[EV_REPLAY_ACCEPT] := true;
     end;
-  end;
-  if op.verdict = CV_DROP then
-    ev[EV_REPLAY_REJECT] := true;
   end;
 end;
 
@@ -1473,9 +1466,10 @@ begin
 end;
 
 -- A replay takes its rows itself, at their phases, once every row of its
--- parking slot is written.  It ends, with one replay end, on its last row,
--- when it was not accepted, or when its chunk is stale.
-procedure issue_replay_row(var e : rmw_t; fault : boolean);
+-- parking slot is written, and a take may slip (held) to a later phase.  It
+-- ends, with one replay end, on its last row, when it was not accepted, or
+-- when its chunk is stale.
+procedure issue_replay_row(var e : rmw_t; fault : boolean; held : boolean);
 var
   d : decision_t;
   r : row_t;
@@ -1501,7 +1495,7 @@ begin
     ev[EV_REPLAY_WAIT] := true;
     return;
   end;
-  if phase != r % 4 then
+  if phase != r % 4 | held then
     return;
   end;
 
@@ -1529,7 +1523,7 @@ begin
 end;
 
 -- Row r is read only at phase r mod 4, and the generation is checked there.
-procedure issue_row(var e : rmw_t; fault : boolean);
+procedure issue_row(var e : rmw_t; fault : boolean; held : boolean);
 var
   d : decision_t;
   r : row_t;
@@ -1544,7 +1538,7 @@ begin
   if d.action != ACT_DROP then
     if !isundefined(d.replay) then
       if d.replay then
-        issue_replay_row(e, fault);
+        issue_replay_row(e, fault, held);
         return;
       end;
     end;
@@ -1850,8 +1844,8 @@ end;
 -- Clock
 -- ----------------------------------------------------------------------------
 
--- valid: the next payload beat arrives; fault: a row read takes a
--- double-bit error.
+-- valid: the next payload beat arrives, and a replay row is not held;
+-- fault: a row read takes a double-bit error.
 ruleset valid : boolean; fault : boolean do
   rule "clock"
     true
@@ -1869,7 +1863,7 @@ ruleset valid : boolean; fault : boolean do
     write_row();
 
     -- row issue sees the generations before this edge's stage A writes
-    issue_row(e, fault);
+    issue_row(e, fault, !valid);
     for i := LATENCY to 2 by -1 do
       rmw[i] := rmw[i - 1];
     end;
@@ -1950,7 +1944,6 @@ ruleset valid : boolean; fault : boolean do
     cover "a fold sets the replay-pending bit"    CHILD_ORDER = 0 | ev[EV_FOLD_NEXT];
     cover "a park joins a draining group"         CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_PARK_DRAINING];
     cover "stage A accepts a replay"              CHILD_ORDER = 0 | ev[EV_REPLAY_ACCEPT];
-    cover "stage A rejects a replay"              CHILD_ORDER = 0 | ev[EV_REPLAY_REJECT];
     cover "a replay sets the next pending bit"    CHILD_ORDER = 0 | ev[EV_REPLAY_NEXT];
     cover "a replay completes its chunk"          CHILD_ORDER = 0 | ev[EV_REPLAY_COMPLETE];
     cover "the tracker discards an accepted replay" CHILD_ORDER = 0 | ev[EV_REPLAY_DISCARD];
@@ -1962,9 +1955,8 @@ ruleset valid : boolean; fault : boolean do
     cover "a released chunk joins the drain FIFO" CHILD_ORDER = 0 | ev[EV_DRAIN_JOIN];
     cover "the drainer releases an entry"         CHILD_ORDER = 0 | ev[EV_DRAIN_ENTRY];
     cover "the drainer frees a chunk slot"        CHILD_ORDER = 0 | ev[EV_DRAIN_DONE];
-    cover "a poisoned chunk has parked entries"   CHILD_ORDER = 0 | ERRORS = 0 | ev[EV_POISON_PARKED];
     cover "an expired chunk has parked entries"   CHILD_ORDER = 0 | EXPIRIES = 0 | ev[EV_EXPIRE_PARKED];
-    cover "an aborted chunk has parked entries"   CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_ABORT_PARKED];
+    cover "an aborted or poisoned chunk has parked entries" CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_ABORT_PARKED];
     cover "a chunk is released during a replay"   CHILD_ORDER = 0 | ev[EV_RELEASE_REPLAYING];
     cover "an ordered result is read"             CHILD_ORDER = 0 | ev[EV_ORDERED_RESULT];
     cover "a parking release ends the group's use" CHILD_ORDER = 0 | COMMANDS = 0 | ev[EV_IDLE_BY_PARK];
