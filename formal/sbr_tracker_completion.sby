@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D SBR_SLOTS=8 -D SBR_GROUPS=16 -D SBR_MAX_CHILDREN=4 -D SBR_MAX_WINDOW=2 -D SBR_STREAM_BITS=512 sbr_pkg.sv sbr_ram_1p.sv sbr_ram_1r1w.sv sbr_replay_pick.sv sbr_tracker.sv sbr_tracker_formal.sv --top sbr_tracker_formal
+read_slang -D SYNTHESIS -D FORMAL -D SBR_SLOTS=8 -D SBR_GROUPS=16 -D SBR_MAX_CHILDREN=4 -D SBR_MAX_WINDOW=2 -D SBR_STREAM_BITS=512 sbr_pkg.sv sbr_ram_1p.sv sbr_ram_1r1w.sv sbr_replay_pick.sv sbr_tracker_output.sv sbr_tracker.sv sbr_tracker_formal.sv --top sbr_tracker_formal
 prep -top sbr_tracker_formal
 memory_map
 opt -fast
@@ -28,5 +28,6 @@ opt -fast
 ../rtl/sbr_ram_1p.sv
 ../rtl/sbr_ram_1r1w.sv
 ../rtl/sbr_replay_pick.sv
+../rtl/sbr_tracker_output.sv
 ../rtl/sbr_tracker.sv
 sbr_tracker_formal.sv

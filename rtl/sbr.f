@@ -19,6 +19,7 @@ rtl/sbr_free_list.sv
 rtl/sbr_park_dir.sv
 rtl/sbr_slot_alloc.sv
 rtl/sbr_replay_pick.sv
+rtl/sbr_tracker_output.sv
 rtl/sbr_tracker.sv
 rtl/sbr_copy_queue.sv
 rtl/sbr_notify_queue.sv

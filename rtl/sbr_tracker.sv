@@ -238,8 +238,9 @@ module sbr_tracker
   // Cycle 2: decision
   // ==========================================================================
 
-  hdr_req_t      hdr;
   /* verilator lint_off UNUSEDSIGNAL */
+  // Fields copied only into the outputs are read by sbr_tracker_output
+  hdr_req_t      hdr;
   // Children and the re-send interval are used in cycle 1
   group_cfg_t    cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -268,20 +269,8 @@ module sbr_tracker
   event_code_e   fault;
   logic          dl_change;
 
-  logic          next_dec_valid;
-  decision_t     next_dec;
-  logic          next_spawn_valid;
-  op_t           next_spawn;
-  logic          next_dl_valid;
-  deadline_wr_t  next_dl;
   logic          next_copy_valid;
   copy_req_t     next_copy;
-  logic          next_notify_valid;
-  pkt_meta_t     next_notify;
-  logic          next_evt_valid;
-  cnt_evt_t      next_evt;
-  logic          next_evt2_valid;
-  cnt_evt_t      next_evt2;
 
   // Packet fields copied from the chunk, before and after the update
   pkt_meta_t     entry_meta;
@@ -583,250 +572,79 @@ module sbr_tracker
   // Cycle 2: outputs
   // ==========================================================================
 
-  logic meta_down;
-
-  assign meta_down = next_entry.is_root || next_entry.parent_done;
-
-  always_comb begin
-    // Header or replay decision
-    next_dec_valid     = stage_valid && ((kind == OK_HDR) || (kind == OK_REPLAY));
-    next_dec           = '0;
-    next_dec.accept    = accept;
-    next_dec.overwrite = overwrite;
-    next_dec.complete  = complete;
-    next_dec.slot      = stage_a2t.slot;
-    next_dec.gen       = stage_a2t.gen;
-    next_dec.opcode    = hdr.opcode;
-    next_dec.dtype     = hdr.dtype;
-    next_dec.last_row  = hdr.last_row;
-    if (park) begin
-      next_dec.slot = stage_a2t.park_slot;
-      next_dec.gen  = stage_a2t.park_gen;
-    end
-    if (kind == OK_REPLAY) begin
-      next_dec.slot       = stage_a2t.op.target.slot;
-      next_dec.gen        = stage_a2t.op.target.gen;
-      next_dec.opcode     = RED_SUM;
-      next_dec.dtype      = entry.dtype;
-      next_dec.last_row   = last_row_of(CFG, entry.dtype, entry.length);
-      next_dec.replay     = 1'b1;
-      next_dec.park_valid = stage_a2t.park_valid;
-      next_dec.park_slot  = stage_a2t.park_slot;
-      next_dec.park_gen   = stage_a2t.park_gen;
-    end
-    if (meta_down) begin
-      next_dec.meta       = next_meta;
-      next_dec.meta.kind  = PK_DOWN_RESULT;
-      next_dec.meta.mcast = 1'b1;
-      next_dec.meta.dest  = next_entry.mcast_group;
-      next_dec.meta.child = '0;
-    end else begin
-      next_dec.meta       = next_meta;
-      next_dec.meta.kind  = PK_UP_PARTIAL;
-      next_dec.meta.mcast = 1'b0;
-      next_dec.meta.dest  = DEST_W'(cfg.parent_port);
-      next_dec.meta.child = HDR_CHILD_W'(cfg.up_child);
-    end
-
-    // Receipt ack for chunk S - W, or the release of this slot
-    next_spawn_valid = 1'b0;
-    next_spawn       = '0;
-    if ((kind == OK_HDR) && stage_a2t.ack_valid) begin
-      next_spawn_valid         = stage_valid;
-      next_spawn.kind          = OK_ACK;
-      next_spawn.group         = stage_a2t.op.group;
-      next_spawn.hdr           = hdr;
-      next_spawn.hdr.seq       = stage_ack_seq;
-      next_spawn.target.slot   = stage_a2t.ack_slot;
-      next_spawn.target.gen    = stage_a2t.ack_gen;
-      next_spawn.target.child  = hdr.child[CHILD_W-1:0];
-      next_spawn.target.mark   = MARK_NONE;
-      next_spawn.target.reason = NT_NONE;
-    end else if (release_now) begin
-      next_spawn_valid         = stage_valid;
-      next_spawn.kind          = OK_RELEASE;
-      next_spawn.group         = entry.group;
-      next_spawn.hdr.group     = entry.group;
-      next_spawn.hdr.epoch     = entry.epoch;
-      next_spawn.hdr.seq       = entry.seq;
-      next_spawn.target.slot   = SLOT_W'(stage_addr);
-      next_spawn.target.gen    = entry.gen;
-      next_spawn.target.mark   = release_mark;
-      next_spawn.target.reason = release_reason;
-    end
-
-    // Deadline shadow, armed only in the states that can expire
-    next_dl_valid = stage_valid && stage_touch && dl_change;
-    next_dl.slot = SLOT_W'(stage_addr);
-    next_dl.gen = next_entry.gen;
-    next_dl.armed    = next_entry.deadline_armed && ((next_entry.state == SS_ACCUM) ||
-        (next_entry.state == SS_WAIT_PARENT) || (next_entry.state == SS_HOLD));
-    next_dl.deadline = next_entry.deadline;
-
-    // Abort notification to the group, or late notification to the requester
-    next_notify_valid = 1'b0;
-    next_notify = '0;
-    if (abort_notify) begin
-      next_notify_valid  = stage_valid;
-      next_notify        = entry_meta;
-      next_notify.kind   = PK_NOTIFY;
-      next_notify.length = '0;
-      next_notify.mcast  = 1'b1;
-      next_notify.dest   = entry.mcast_group;
-      next_notify.child  = '0;
-      next_notify.status = release_reason;
-    end else if ((kind == OK_HDR) && ((stage_a2t.late_mark != MARK_NONE) || stale_notify)) begin
-      next_notify_valid  = stage_valid;
-      next_notify.kind   = PK_NOTIFY;
-      next_notify.group  = stage_a2t.op.group;
-      next_notify.epoch  = hdr.epoch;
-      next_notify.seq    = hdr.seq;
-      next_notify.opcode = hdr.opcode;
-      next_notify.dtype  = hdr.dtype;
-      next_notify.mcast  = 1'b0;
-      next_notify.dest   = DEST_W'(hdr.src_port);
-      next_notify.child  = hdr.child;
-      next_notify.status = stale_notify ? NT_STALE : notify_e'(8'(stage_a2t.late_mark));
-    end
-
-    // Counter events; a retransmission needs a second one
-    next_evt_valid       = 1'b0;
-    next_evt             = '0;
-    next_evt.group_valid = 1'b1;
-    next_evt.slot        = SLOT_W'(stage_addr);
-    next_evt2_valid      = 1'b0;
-    if (kind == OK_HDR) begin
-      next_evt_valid  = stage_valid;
-      next_evt.kind   = accept ? CE_ACCEPTED : CE_DROP;
-      next_evt.group  = stage_a2t.op.group;
-      next_evt.reason = drop;
-      next_evt.slot   = stage_a2t.slot;
-      next_evt.seq    = hdr.seq;
-      // An answered retransmission already counts through its drop reason
-      next_evt2_valid = stage_valid && hdr.retransmit && (drop != DROP_RETRANSMIT);
-    end else if (fault != EV_NONE) begin
-      next_evt_valid = stage_valid;
-      next_evt.kind  = CE_ERROR;
-      next_evt.group = entry.group;
-      next_evt.fault = fault;
-      next_evt.seq   = entry.seq;
-    end
-    next_evt2      = next_evt;
-    next_evt2.kind = CE_RETRANSMIT;
-  end
-
-  // Copy and re-send requests name the slot they read
-  copy_req_t next_copy_full;
-
-  always_comb begin
-    next_copy_full      = next_copy;
-    next_copy_full.slot = SLOT_W'(stage_addr);
-    next_copy_full.gen  = entry.gen;
-  end
-
-  // ==========================================================================
-  // Output registers
-  // ==========================================================================
-
-  logic     evt2_pending;
-  cnt_evt_t evt2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_valid        <= 1'b0;
-      dec              <= '0;
-      spawn_valid      <= 1'b0;
-      spawn            <= '0;
-      dl_wr_valid      <= 1'b0;
-      dl_wr            <= '0;
-      copy_req_valid   <= 1'b0;
-      copy_req         <= '0;
-      notify_req_valid <= 1'b0;
-      notify_req       <= '0;
-      evt_valid        <= 1'b0;
-      evt              <= '0;
-      evt2_pending     <= 1'b0;
-      evt2             <= '0;
-    end else begin
-      dec_valid        <= next_dec_valid;
-      spawn_valid      <= next_spawn_valid;
-      dl_wr_valid      <= next_dl_valid;
-      copy_req_valid   <= stage_valid && next_copy_valid;
-      notify_req_valid <= next_notify_valid;
-      evt2_pending     <= next_evt2_valid;
-      if (next_dec_valid) begin
-        dec <= next_dec;
-      end
-      if (next_spawn_valid) begin
-        spawn <= next_spawn;
-      end
-      if (next_dl_valid) begin
-        dl_wr <= next_dl;
-      end
-      if (stage_valid && next_copy_valid) begin
-        copy_req <= next_copy_full;
-      end
-      if (next_notify_valid) begin
-        notify_req <= next_notify;
-      end
-      if (next_evt2_valid) begin
-        evt2 <= next_evt2;
-      end
-
-      // The second event leaves in the cycle after the first, which never holds a decision
-      evt_valid <= next_evt_valid || evt2_pending;
-      if (next_evt_valid) begin
-        evt <= next_evt;
-      end else if (evt2_pending) begin
-        evt <= evt2;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Replays
-  // ==========================================================================
-
-  // A fold or replay whose next child is parked leaves a pending replay,
-  // and the release of the chunk withdraws it
-  logic                     next_replay_set;
-  replay_req_t              next_replay_set_req;
+  logic                     next_down;
   logic                     replay_set;
   replay_req_t              replay_set_req;
   logic                     replay_clear;
   logic        [SLOT_W-1:0] replay_clear_slot;
 
-  assign next_replay_set = stage_valid && accept && stage_a2t.co_replay_next &&
-      (((kind == OK_HDR) && (verdict == CV_FOLD)) || (kind == OK_REPLAY));
+  assign next_down = next_entry.is_root || next_entry.parent_done;
 
-  always_comb begin
-    next_replay_set_req       = '0;
-    next_replay_set_req.group = next_entry.group;
-    next_replay_set_req.slot  = SLOT_W'(stage_addr);
-    next_replay_set_req.gen   = next_entry.gen;
-  end
+  sbr_tracker_output #(
+      .CFG          (CFG),
+      .a2t_t        (a2t_t),
+      .op_t         (op_t),
+      .decision_t   (decision_t),
+      .deadline_wr_t(deadline_wr_t),
+      .copy_req_t   (copy_req_t),
+      .pkt_meta_t   (pkt_meta_t),
+      .cnt_evt_t    (cnt_evt_t),
+      .replay_req_t (replay_req_t)
+  ) u_output (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_valid        (stage_valid),
+      .stage_touch        (stage_touch),
+      .stage_a2t          (stage_a2t),
+      .stage_slot         (SLOT_W'(stage_addr)),
+      .stage_ack_seq      (stage_ack_seq),
+      .drop               (drop),
+      .accept             (accept),
+      .overwrite          (overwrite),
+      .complete           (complete),
+      .park               (park),
+      .release_now        (release_now),
+      .release_mark       (release_mark),
+      .release_reason     (release_reason),
+      .abort_notify       (abort_notify),
+      .fault              (fault),
+      .dl_change          (dl_change),
+      .stale_notify       (stale_notify),
+      .copy_valid         (next_copy_valid),
+      .copy               (next_copy),
+      .entry_meta         (entry_meta),
+      .entry_gen          (entry.gen),
+      .entry_mcast_group  (entry.mcast_group),
+      .next_meta          (next_meta),
+      .next_gen           (next_entry.gen),
+      .next_mcast_group   (next_entry.mcast_group),
+      .next_down          (next_down),
+      .next_state         (next_entry.state),
+      .next_deadline_armed(next_entry.deadline_armed),
+      .next_deadline      (next_entry.deadline),
+      .dec_valid          (dec_valid),
+      .dec                (dec),
+      .spawn_valid        (spawn_valid),
+      .spawn              (spawn),
+      .dl_wr_valid        (dl_wr_valid),
+      .dl_wr              (dl_wr),
+      .copy_req_valid     (copy_req_valid),
+      .copy_req           (copy_req),
+      .notify_req_valid   (notify_req_valid),
+      .notify_req         (notify_req),
+      .evt_valid          (evt_valid),
+      .evt                (evt),
+      .replay_set         (replay_set),
+      .replay_set_req     (replay_set_req),
+      .replay_clear       (replay_clear),
+      .replay_clear_slot  (replay_clear_slot),
+      .park_event         (park_event),
+      .replay_event       (replay_event)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_set        <= 1'b0;
-      replay_set_req    <= '0;
-      replay_clear      <= 1'b0;
-      replay_clear_slot <= '0;
-      park_event        <= 1'b0;
-      replay_event      <= 1'b0;
-    end else begin
-      replay_set   <= next_replay_set;
-      replay_clear <= stage_valid && release_now;
-      park_event   <= stage_valid && (kind == OK_HDR) && park;
-      replay_event <= stage_valid && (kind == OK_REPLAY) && (verdict == CV_REPLAY);
-      if (next_replay_set) begin
-        replay_set_req <= next_replay_set_req;
-      end
-      if (stage_valid && release_now) begin
-        replay_clear_slot <= SLOT_W'(stage_addr);
-      end
-    end
-  end
+  // ==========================================================================
+  // Replay pick
+  // ==========================================================================
 
   sbr_replay_pick #(
       .CFG         (CFG),
@@ -879,12 +697,6 @@ module sbr_tracker
       a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY)), 2
   ));
 
-  a_spawn_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) spawn_valid |=> !spawn_valid);
-
-  a_second_event_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) evt2_pending |-> !next_evt_valid);
-
   a_header_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (a2t_valid && (a2t.op.kind == OK_HDR) && (a2t.drop == DROP_NONE)) |-> a2t.slot_valid);
@@ -908,10 +720,6 @@ module sbr_tracker
       (stage_touch && (kind == OK_EXPIRE) && (entry.state == SS_COMPLETING))
       |-> (!release_now && (next_entry == entry)));
 
-  a_one_spawn_per_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> !((kind == OK_HDR) && stage_a2t.ack_valid && release_now));
-
   a_stale_chunk_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage_valid && stale_notify) |-> (stage_touch && (stage_a2t.late_mark == MARK_NONE)));
@@ -920,10 +728,6 @@ module sbr_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage_touch && (kind == OK_ACK) && (next_entry.bitmap != entry.bitmap)) |->
       (entry.seq == stage_a2t.op.hdr.seq));
-
-  a_one_queue_request_per_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> !(next_copy_valid && next_notify_valid));
 
   // --------------------------------------------------------------------------
   // Child-order verdicts against the tracker's own view
@@ -1013,16 +817,6 @@ module sbr_tracker
       stage_touch && (kind == OK_REPLAY) && (verdict == CV_REPLAY) && gen_match |->
       entry.ordered && (entry.state inside {SS_ACCUM, SS_RELEASING}));
 
-  a_co_replay_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && (kind == OK_REPLAY) |-> !next_spawn_valid && !next_copy_valid &&
-      !next_notify_valid && !next_evt_valid && !release_now);
-
-  a_co_prel_ignored :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && (kind == OK_PREL) |-> !stage_touch && !next_dec_valid && !next_spawn_valid &&
-      !next_dl_valid && !next_copy_valid && !next_notify_valid && !next_evt_valid);
-
   // One replay of a chunk at a time, from its hand-off to op issue until
   // the replay op reaches the tracker
   logic [CFG.SLOTS-1:0] replay_outstanding;
@@ -1052,10 +846,6 @@ module sbr_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_touch && (kind == OK_RELEASE) && (next_entry.state == SS_FREE) |->
       !u_replay_pick.pending[stage_addr]);
-
-  a_replay_gen_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_set |-> !replay_clear || (replay_clear_slot != replay_set_req.slot));
 
 `endif
 
