@@ -44,6 +44,8 @@ module sbr_op_issue
     input  logic        rend_valid,
     output logic        rend_ready,
     input  replay_end_t rend,
+    input  logic        gap_valid,
+    output logic        gap_ready,
     output logic        op_valid,
     output op_t         op
 );
@@ -157,13 +159,31 @@ module sbr_op_issue
   // Background selection
   // ==========================================================================
 
-  // Walks and command ops go ahead of expiries
+  // Walks and command ops go ahead of expiries. A gap for the drainer in
+  // stage A is an issue slot left empty, and it takes turns with them, so
+  // neither waits more than two background turns.
+  logic other_bg;
   logic bg_waiting;
   logic pick_bg;
+  logic gap_turn;
+  logic gap_first;
+  logic pick_gap;
 
-  assign bg_waiting   = cmd_op_valid || expire_valid;
-  assign cmd_op_ready = pick_bg && cmd_op_valid;
-  assign expire_ready = pick_bg && !cmd_op_valid;
+  assign other_bg     = cmd_op_valid || expire_valid;
+  assign bg_waiting   = other_bg || gap_valid;
+  assign gap_first    = gap_valid && (gap_turn || !other_bg);
+  assign pick_gap     = pick_bg && gap_first;
+  assign gap_ready    = pick_gap;
+  assign cmd_op_ready = pick_bg && !gap_first && cmd_op_valid;
+  assign expire_ready = pick_bg && !gap_first && !cmd_op_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_turn <= 1'b0;
+    end else if (pick_bg) begin
+      gap_turn <= !pick_gap;
+    end
+  end
 
   // ==========================================================================
   // Replays and parking releases
@@ -207,6 +227,7 @@ module sbr_op_issue
   logic             pick_spawn;
   logic             pick_hdr;
   logic             pick_any;
+  logic             pick_op;
   op_t              next_op;
 
   // One op every two cycles; a waiting background op takes every fourth slot
@@ -223,6 +244,7 @@ module sbr_op_issue
   assign pick_spawn = issue_slot && !spawn_empty && !prel_waiting && !replay_waiting && !force_bg;
   assign pick_hdr = issue_slot && !first_waiting && hdr_valid && !force_bg;
   assign pick_any = pick_bg || pick_prel || pick_replay || pick_spawn || pick_hdr;
+  assign pick_op = pick_any && !pick_gap;
 
   assign spawn_pop = pick_spawn;
   assign hdr_ready = pick_hdr;
@@ -279,8 +301,8 @@ module sbr_op_issue
       op_valid <= 1'b0;
       op       <= '0;
     end else begin
-      op_valid <= pick_any;
-      if (pick_any) begin
+      op_valid <= pick_op;
+      if (pick_op) begin
         op <= next_op;
       end
     end
@@ -291,6 +313,27 @@ module sbr_op_issue
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A gap is granted within two background turns of four issue slots each
+  localparam int GapWait = 4 * BgShare;
+
+  int unsigned gap_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_wait <= 0;
+    end else if (gap_valid && !gap_ready) begin
+      gap_wait <= gap_wait + 1;
+    end else begin
+      gap_wait <= 0;
+    end
+  end
+
+  a_gap_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_wait < GapWait);
+
+  a_gap_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> !op_valid ##1 !op_valid);
+
   a_issue_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
 

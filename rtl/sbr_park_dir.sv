@@ -41,6 +41,9 @@ module sbr_park_dir
     output logic                         park_take,
     output logic        [  SlotBits-1:0] replay_slot,
     output logic                         release_drains,
+    // Row read gap, left by op issue
+    output logic                         gap_valid,
+    input  logic                         gap_ready,
     // Drainer releases, taken by stage A in cycles without an op
     output logic                         drain_valid,
     output logic                         drain_entry,
@@ -215,14 +218,19 @@ module sbr_park_dir
   logic                                     row_loaded;
   logic                                     row_reading;
   logic                                     drain_read;
+  logic                                     gap_granted;
   logic       [ Children-1:0]               left;
   logic       [ Children-1:0][SlotBits-1:0] left_slot;
   logic       [ChildBits-1:0]               pick;
 
   assign fifo_pop   = !current_valid && !fifo_empty;
 
-  // The row is read once, in a cycle that no op spends on the directory
+  // The row is read once, in a cycle that no op spends on the directory.
+  // Under a full op stream no such cycle comes by itself, so op issue is
+  // asked to leave one issue slot empty, which gives two cycles without an
+  // op at the read cycle and one free directory cycle after them.
   assign drain_read = current_valid && !row_loaded && !row_reading && !ops_near;
+  assign gap_valid  = current_valid && !row_loaded && !row_reading && !gap_granted;
 
   always_comb begin
     pick = '0;
@@ -244,9 +252,15 @@ module sbr_park_dir
       current       <= '0;
       row_loaded    <= 1'b0;
       row_reading   <= 1'b0;
+      gap_granted   <= 1'b0;
       left          <= '0;
     end else begin
       row_reading <= drain_read;
+      if (drain_read) begin
+        gap_granted <= 1'b0;
+      end else if (gap_valid && gap_ready) begin
+        gap_granted <= 1'b1;
+      end
       if (fifo_pop) begin
         current_valid <= 1'b1;
         current       <= fifo_head;
@@ -306,7 +320,24 @@ module sbr_park_dir
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [CFG.SLOTS-1:0] in_drain;
+  // Drain bound of one chunk, from the FIFO pop to its own release. Op issue
+  // grants a gap within GapWait cycles, the read follows the grant within
+  // four, and each release waits at most one op.
+  localparam int GapWait = 16;
+  localparam int ChunkDrainBound = 1 + GapWait + 6 + 2 * (Children + 1);
+
+  logic        [CFG.SLOTS-1:0] in_drain;
+  int unsigned                 drain_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_age <= 0;
+    end else if (fifo_pop || !current_valid) begin
+      drain_age <= 0;
+    end else begin
+      drain_age <= drain_age + 1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +377,12 @@ module sbr_park_dir
 
   a_row_read_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) row_reading |-> !dir_write);
+
+  a_gap_read :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_valid && gap_ready |-> ##[1:5] row_reading);
+
+  a_chunk_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_age <= ChunkDrainBound);
 
   a_drain_known :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !$isunknown(

@@ -38,6 +38,8 @@ module sbr_slot_alloc
     output logic                       idle_valid,
     output logic         [GROUP_W-1:0] idle_group,
     output logic         [   SLOT_W:0] free_slots,
+    output logic                       gap_valid,
+    input  logic                       gap_ready,
     input  logic                       status_rd_valid,
     // Builds with fewer groups read only the low bits
     /* verilator lint_off UNUSEDSIGNAL */
@@ -636,6 +638,8 @@ module sbr_slot_alloc
       .park_take       (park_take),
       .replay_slot     (replay_slot),
       .release_drains  (release_drains),
+      .gap_valid       (gap_valid),
+      .gap_ready       (gap_ready),
       .drain_valid     (drain_valid),
       .drain_entry     (drain_entry),
       .drain_slot      (drain_slot),
@@ -1155,6 +1159,12 @@ module sbr_slot_alloc
 
   a_op_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |=> !g2a_valid);
+
+  // A granted gap keeps two op cycles empty, which frees the directory for
+  // the drainer's row read
+  a_gap_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gap_valid && gap_ready |-> ##2 !g2a_valid ##1 !g2a_valid);
 
   a_no_op_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |-> init_done);

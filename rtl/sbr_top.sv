@@ -111,6 +111,8 @@ module sbr_top
   g2a_t                           g2a;
   logic                           a2t_valid;
   a2t_t                           a2t;
+  logic                           drain_gap_valid;
+  logic                           drain_gap_ready;
 
   // Group state between table and allocator
   logic         [    GROUP_W-1:0] grp_rd_group;
@@ -362,6 +364,8 @@ module sbr_top
       .rend_valid      (rend_valid),
       .rend_ready      (rend_ready),
       .rend            (rend),
+      .gap_valid       (drain_gap_valid),
+      .gap_ready       (drain_gap_ready),
       .op_valid        (op_valid),
       .op              (op)
   );
@@ -429,6 +433,8 @@ module sbr_top
       .idle_valid     (idle_valid),
       .idle_group     (idle_group),
       .free_slots     (free_slots),
+      .gap_valid      (drain_gap_valid),
+      .gap_ready      (drain_gap_ready),
       .status_rd_valid(grp_status_valid),
       .status_rd_group(grp_status_group),
       .status_rd_used (grp_status_used),

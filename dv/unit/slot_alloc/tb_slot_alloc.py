@@ -29,6 +29,10 @@ QUARANTINE_CYCLES = 16
 LATENCY = 5
 GEN_W = 8
 SEED = 0x51A7
+# Op issue leaves an issue slot empty for the drainer on every fourth slot
+# while it waits, and grants within two background turns
+GAP_SHARE = 4
+GAP_WAIT = 4 * GAP_SHARE
 
 # ----------------------------------------------------------------------------
 # Ops
@@ -114,6 +118,8 @@ class Bench:
         self.seen = Counter()
         self.model = None
         self.clock_started = False
+        self.gap_skipped = 0
+        self.gaps = 0
 
     def new_model(self):
         self.model = AllocModel(self.p["slots"], self.p["groups"], self.p["max_window"],
@@ -127,6 +133,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.g2a_valid.value = 0
         dut.g2a_bits.value = 0
+        dut.gap_ready.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             assert dut.a2t_valid.value == 0
@@ -143,6 +150,7 @@ class Bench:
         assert waited >= sweep, f"init_done after {waited} cycles, sweep needs {sweep}"
         self.cycle = 0
         self.last_issue = -100
+        self.gap_skipped = 0
         self.check_counts()
 
     # -------------------------------------------------------------- cycles
@@ -157,11 +165,28 @@ class Bench:
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         self.dut.g2a_valid.value = 0
+        self.dut.gap_ready.value = 0
         self.check_outputs()
+
+    async def serve_gap(self):
+        """Op issue's share for the drainer: a waiting gap takes every fourth
+        issue slot, leaving this cycle and the next without an op."""
+        if int(self.dut.gap_valid.value) == 0:
+            self.gap_skipped = 0
+            return
+        if self.gap_skipped < GAP_SHARE - 1:
+            self.gap_skipped += 1
+            return
+        self.gap_skipped = 0
+        self.gaps += 1
+        self.dut.gap_ready.value = 1
+        await self.tick()
+        await self.tick()
 
     async def issue(self, op, gap=2):
         while self.cycle - self.last_issue < gap:
             await self.tick()
+        await self.serve_gap()
         group = op["group"]
         entry = self.model.groups[group]
         word = layout.pack(layout.G2A, {
@@ -184,7 +209,9 @@ class Bench:
     async def settle(self):
         while self.pending or self.model.drain_busy() or self.model.drain_idle:
             await self.tick()
-        await self.tick()
+        # The drainer's last release reaches the free list in its decide cycle
+        for _ in range(4):
+            await self.tick()
 
     # ------------------------------------------------------------- checks
 
@@ -992,6 +1019,62 @@ async def co_back_to_back(dut):
             await replay_chain(bench, group, slot)
             await bench.issue(release_op(group, seq, slot, bench.model.gen[slot]))
     await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
+async def co_drain_at_full_rate(dut):
+    """An abort drains parked chunks while another group sends one op every two cycles."""
+    bench = await start(dut)
+    slots = bench.p["slots"]
+    children = min(bench.p["max_children"], 8)
+    chunks = 3
+    cfg = await bench.create(5, epoch=2, window_log2=2, children=children, quota=slots,
+                             child_order=1)
+    busy = await bench.create(6, epoch=4, window_log2=2, children=4, quota=4, child_order=1)
+    rng = random.Random(SEED + 7)
+
+    def traffic():
+        # Folds, parks and duplicates on four chunks of the busy group, so the
+        # directory is read and written on every op
+        return hdr_op(6, rng.randrange(4), busy.epoch, child=rng.randrange(4))
+
+    for seq in range(20, 20 + chunks):
+        for child in range(children - 1, 0, -1):
+            exp = await bench.issue(hdr_op(5, seq, cfg.epoch, child=child))
+            assert exp.verdict in (CV_OPEN_PARK, CV_PARK)
+    await bench.issue(cmd_op(5, CO_ABORT, tag=1))
+    owned = {slot: chunk for slot, _, chunk in bench.model.owned_chunks(5)}
+    assert len(owned) == chunks
+    start_cycle = bench.cycle
+    gaps_before = bench.gaps
+    for slot, chunk in owned.items():
+        await bench.issue(traffic())
+        exp = await bench.issue(release_op(5, chunk, slot, bench.model.gen[slot]))
+        assert exp.release == slot and exp.idle is None
+    # One op every two cycles from here on until the group goes idle
+    entries = children - 1
+    # First release and its FIFO push, each chunk's pop, row read, entries and
+    # own release, then the idle output
+    bound = 12 + chunks * (2 + GAP_WAIT + 6 + 2 * (entries + 1))
+    while bench.seen["drain_idle"] == 0:
+        assert bench.cycle - start_cycle <= bound, \
+            f"drain not done {bench.cycle - start_cycle} cycles after the first release"
+        await bench.issue(traffic(), gap=2)
+    elapsed = bench.cycle - start_cycle
+    dut._log.info("drain of %d chunks with %d entries each: %d cycles, bound %d, %d gaps",
+                  chunks, entries, elapsed, bound, bench.gaps - gaps_before)
+    assert bench.gaps > gaps_before, "the drainer never needed a gap"
+    assert bench.model.drained == chunks * entries
+    assert bench.model.groups[5].used == 0
+    await bench.settle()
+    await bench.walk_rows(5, WALK_CLEAR)
+    await bench.issue(cmd_op(5, CO_FREE, tag=1))
+    for slot, _, chunk in list(bench.model.owned_chunks(6)):
+        await bench.issue(release_op(6, chunk, slot, bench.model.gen[slot]))
+    await bench.settle()
+    dut._log.info("free %d model %s parked %s", int(dut.free_slots.value), bench.model.counts(),
+                  bench.model.holdings())
     bench.check_counts()
 
 
