@@ -19,6 +19,10 @@ from tb.traffic import ChunkLatency, Job, int_sum, ints, order_matters, ordered_
 INT32 = arith.DT_INT32
 BF16 = arith.DT_BF16
 TICK = 256
+# decision-queue entries (packets and replays), and cycles from the decision that leaves
+# a replay waiting to its own decision
+DEC_QUEUE_DEPTH = 34
+REPLAY_ISSUE = 12
 
 
 # ----------------------------------------------------------------------------
@@ -1178,6 +1182,14 @@ class ChildOrderReview(ReviewTest):
                 self.contribute(group, seq, child)
         return len(order) * len(seqs)
 
+    def parked_abort_bound(self, parked, chunks, replay, others=0):
+        """Abort bound with P parked entries in C chunks, a replay of the group in flight
+        or not, and the parked entries of other groups released ahead of its own."""
+        bound = self.abort_bound() + 2 * (parked + chunks + others)
+        if replay:
+            bound += DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE
+        return bound
+
     def report_latency(self, label):
         latencies = [latency for latency, _g, _s in self.chunk_latency.latencies]
         if latencies:
@@ -1242,10 +1254,11 @@ class ReplaySlippedTakes(ChildOrderReview):
         filler_seq = 0
 
         for seq, held in ((0, False), (1, True)):
-            # parked rows, two of them with a single-bit error
+            # one parked row of every group with a single-bit error, so the replays
+            # report their corrected words close together
             for group in range(groups):
                 for child in reversed(range(1, children)):
-                    if child == 1 + group % (children - 1) and group < 2:
+                    if child == 1 + group % (children - 1):
                         await self.drained(100)
                         await self.csr.inject(inject_word(int(rng.integers(cfg.lanes)),
                                                           int(rng.integers(32))))
@@ -1392,7 +1405,12 @@ class ParkedEntriesReleased(ChildOrderReview):
         self.report("abort of a group with parked entries, cycles", took)
         self.report("parked entries of the aborted group", parks_aborted)
         self.report("chunks of the aborted group", chunks)
-        self.report("abort bound without parked entries", self.abort_bound())
+        # the poisoned and expired chunks' entries may be released ahead of its own
+        others = parks - parks_aborted
+        bound = self.parked_abort_bound(parks_aborted, chunks, replay=False, others=others)
+        self.report("abort bound with the parked entries, cycles", bound)
+        if took > bound:
+            self.defer(f"abort took {took} cycles, bound {bound}")
         await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
         await self.settle()
 
@@ -1408,8 +1426,32 @@ class ParkedEntriesReleased(ChildOrderReview):
 class ReplaysCutShort(ChildOrderReview):
     """DR-26: poison, expiry and abort with replays queued and in progress."""
 
+    # the poisons and expiries make more records than the event queue holds
+    check_events = False
+    # REPLAYS is checked phase by phase in the body, because the model leaves the replay
+    # count of the expiry phase open
+    unmodelled = ("REPLAYS",)
     data_seed = 2600
     timeout_cycles = 250_000
+
+    async def phase_replays(self, label, possible, modelled=True):
+        """Replays of one phase against the parked entries that had their turn, and
+        against the model's bounds where the model gives them."""
+        replays = await self.csr.read32(regs.REPLAYS)
+        low, high = self.model.counters.bounds("replays")
+        done, (low_before, high_before) = replays - self.replays, self.bounds
+        self.replays, self.bounds = replays, (low, high)
+        self.report(f"replays in the {label} phase", done)
+        self.report(f"replays possible in the {label} phase", possible)
+        if done > possible:
+            self.defer(f"{label}: {done} replays, more than the {possible} parked entries "
+                       "that had their turn")
+        if modelled:
+            self.report(f"model's replays in the {label} phase",
+                        f"{low - low_before}..{high - high_before}")
+            if not low - low_before <= done <= high - high_before:
+                self.defer(f"{label}: {done} replays, model {low - low_before}.."
+                           f"{high - high_before}")
 
     async def body(self):
         cfg = self.config
@@ -1419,7 +1461,8 @@ class ReplaysCutShort(ChildOrderReview):
         seqs = list(range(chunks))
         rng = np.random.default_rng(self.data_seed)
         parks = 0
-        possible = 0
+        self.replays = await self.csr.read32(regs.REPLAYS)
+        self.bounds = self.model.counters.bounds("replays")
 
         # poison: the first replay of every chunk reads a parked double-bit error
         group = 1
@@ -1434,11 +1477,11 @@ class ReplaysCutShort(ChildOrderReview):
         await self.drained(100)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 1)
         await self.drained(400)
         await self.settle()
         self.check_aborted(group, seqs, regs.NT_POISON)
         await self.expect_free(cfg.slots, "after the poisoned chunks")
+        await self.phase_replays("poison", chunks * (children - 1))
 
         # expiry: the last child never comes, the replays run into the deadlines
         group = 2
@@ -1454,37 +1497,38 @@ class ReplaysCutShort(ChildOrderReview):
         await self.until(start + (acc - 1) * TICK - burst - 64)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 2)
         await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
         await self.settle()
         self.check_aborted(group, seqs, regs.NT_TIMEOUT)
         await self.expect_free(cfg.slots, "after the expired chunks")
+        await self.phase_replays("expiry", chunks * (children - 2), modelled=False)
 
         # abort: pushed once every child 0 is in
         group = 3
+        released = await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
         await self.create_ordered(group, window_log2=log2, quota=chunks * children,
                                   acc_timeout=0)
         parks += await self.park_chunks(group, seqs, children, missing=(children - 1,))
         await self.drained(100)
         for seq in seqs:
             self.contribute(group, seq, 0)
-        possible += chunks * (children - 2)
         await self.drained(0)
+        # no entry parks from here on, so this is the most that the abort can find
+        parked = (await self.csr.read32(regs.PARKS) - await self.csr.read32(regs.REPLAYS)
+                  - released)
         _command, took = await self.timed_command(regs.CMD_ABORT, group, completions=1)
+        bound = self.parked_abort_bound(parked, chunks, replay=True)
         self.report("abort during replays, cycles", took)
+        self.report("abort bound with the parked entries and a replay, cycles", bound)
+        if took > bound:
+            self.defer(f"abort during replays took {took} cycles, bound {bound}")
         await self.drained(200)
         await self.settle()
         if self.raw_of(group):
             raise TestFailure("the aborted group sent a packet")
         await self.expect_free(cfg.slots, "after the abort")
-
-        # every replay that ran is one parked entry folded
-        replays = await self.csr.read32(regs.REPLAYS)
-        self.report("replays possible had nothing cut them short", possible)
+        await self.phase_replays("abort", chunks * (children - 2))
         await self.park_counts(parks)
-        if replays > possible:
-            raise TestFailure(f"REPLAYS {replays}, more than the {possible} parked entries "
-                              "that had their turn")
 
     async def quiesce(self):
         # The model cannot say how many replays of a chunk run before its expiry, so it

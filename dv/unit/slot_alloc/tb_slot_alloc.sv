@@ -21,11 +21,14 @@ module tb_slot_alloc
     output logic                        idle_valid,
     output logic [         GROUP_W-1:0] idle_group,
     output logic [            SLOT_W:0] free_slots,
+    output logic                        gap_valid,
+    input  logic                        gap_ready,
     output logic [ CFG.SLOTS*GEN_W-1:0] gens,
     input  logic [         GROUP_W-1:0] status_group,
     output logic [         QUOTA_W-1:0] status_used,
     output logic [         QUOTA_W-1:0] status_quota,
     output logic [                 1:0] status_state,
+    output logic                        status_child_order,
     output logic [                31:0] owned_count
 );
 
@@ -63,27 +66,28 @@ module tb_slot_alloc
   sbr_group_table #(
       .CFG(CFG)
   ) u_group_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .op_valid       (g2a_valid),
-      .op             (stimulus.op),
-      .g2a_valid      (table_g2a_valid),
-      .g2a            (table_g2a),
-      .grp_rd_group   (grp_rd_group),
-      .grp_rd_state   (grp_rd_state),
-      .grp_rd_ptr     (grp_rd_ptr),
-      .grp_wr_valid   (grp_wr_valid),
-      .grp_wr_group   (grp_wr_group),
-      .grp_wr_state   (grp_wr_state),
-      .grp_wr_ptr     (grp_wr_ptr),
-      .newest_wr_valid(newest_wr_valid),
-      .newest_wr_group(newest_wr_group),
-      .newest_wr_all  (newest_wr_all),
-      .newest_wr_pos  (newest_wr_pos),
-      .newest_wr_set  (newest_wr_set),
-      .newest_wr_seq  (newest_wr_seq),
-      .status_group   (status_group),
-      .status_state   (status_state_e)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .op_valid          (g2a_valid),
+      .op                (stimulus.op),
+      .g2a_valid         (table_g2a_valid),
+      .g2a               (table_g2a),
+      .grp_rd_group      (grp_rd_group),
+      .grp_rd_state      (grp_rd_state),
+      .grp_rd_ptr        (grp_rd_ptr),
+      .grp_wr_valid      (grp_wr_valid),
+      .grp_wr_group      (grp_wr_group),
+      .grp_wr_state      (grp_wr_state),
+      .grp_wr_ptr        (grp_wr_ptr),
+      .newest_wr_valid   (newest_wr_valid),
+      .newest_wr_group   (newest_wr_group),
+      .newest_wr_all     (newest_wr_all),
+      .newest_wr_pos     (newest_wr_pos),
+      .newest_wr_set     (newest_wr_set),
+      .newest_wr_seq     (newest_wr_seq),
+      .status_group      (status_group),
+      .status_state      (status_state_e),
+      .status_child_order(status_child_order)
   );
 
   always_ff @(posedge clk) begin
@@ -130,6 +134,8 @@ module tb_slot_alloc
       .idle_valid     (idle_valid),
       .idle_group     (idle_group),
       .free_slots     (free_slots),
+      .gap_valid      (gap_valid),
+      .gap_ready      (gap_ready),
       .status_rd_valid(1'b1),
       .status_rd_group(status_group),
       .status_rd_used (status_used),
