@@ -1,0 +1,308 @@
+# ============================================================================
+# test_accum_replay.py : replays through the accumulator and buffer
+# ============================================================================
+
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import softfloatpy as sf
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+STREAM_BITS = 512
+SLOTS = 64
+LANES = STREAM_BITS // 16
+ROWS = 8192 // STREAM_BITS
+QUIET_NAN = 0x7FC00000
+MASK32 = 0xFFFFFFFF
+TYPE_BF16 = 1
+SEED = 0x51A7
+READ_LATENCY = 3
+OFFSET_A, OFFSET_B = 2, 3
+
+# ----------------------------------------------------------------------------
+# Reference
+# ----------------------------------------------------------------------------
+
+
+def is_nan(bits):
+    return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x007FFFFF) != 0
+
+
+def fp32_add(a, b):
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    total = sf.f32_add(sf.Float32.from_bytes(a.to_bytes(4, "big")),
+                       sf.Float32.from_bytes(b.to_bytes(4, "big")))
+    bits = int.from_bytes(total.to_bytes(), "big")
+    return QUIET_NAN if is_nan(bits) else bits
+
+
+def bf16_row(rng):
+    """A row of BF16 values of mixed sign and nearby magnitude, and their FP32 widening."""
+    codes = [rng.getrandbits(1) << 15 | rng.randint(120, 134) << 7 | rng.getrandbits(7)
+             for _ in range(LANES)]
+    data = 0
+    for lane, code in enumerate(codes):
+        data |= code << (16 * lane)
+    return data, [code << 16 for code in codes]
+
+
+# ----------------------------------------------------------------------------
+# Traffic
+# ----------------------------------------------------------------------------
+
+
+class Chunk:
+    """A chunk slot folded from child 0 and then from one parked child."""
+
+    def __init__(self, rng, chunk_slot, park_slot):
+        self.slot = chunk_slot
+        self.park_slot = park_slot
+        self.last_row = rng.randrange(ROWS // 2)
+        first = [bf16_row(rng) for _ in range(self.last_row + 1)]
+        parked = [bf16_row(rng) for _ in range(self.last_row + 1)]
+        self.first_rows = [data for data, _ in first]
+        self.parked_rows = [data for data, _ in parked]
+        self.expected = [[fp32_add(a, b) for a, b in zip(first[row][1], parked[row][1])]
+                         for row in range(self.last_row + 1)]
+
+
+def decisions_of(chunk, park_first):
+    """Park, fold of child 0 and the replay; the park may also come right before the replay."""
+    park = dict(accept=1, overwrite=1, complete=0, replay=0, slot=chunk.park_slot,
+                last_row=chunk.last_row, park_slot=0, rows=chunk.parked_rows)
+    fold = dict(accept=1, overwrite=1, complete=0, replay=0, slot=chunk.slot,
+                last_row=chunk.last_row, park_slot=0, rows=chunk.first_rows)
+    replay = dict(accept=1, overwrite=0, complete=1, replay=1, slot=chunk.slot,
+                  last_row=chunk.last_row, park_slot=chunk.park_slot, rows=[])
+    return [park, fold, replay] if park_first else [fold, park, replay]
+
+
+def refused_replay(slot):
+    return dict(accept=0, overwrite=0, complete=0, replay=1, slot=slot, last_row=0,
+                park_slot=slot, rows=[])
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("dec_valid", "dec_accept", "dec_overwrite", "dec_complete", "dec_replay",
+                 "dec_slot", "dec_last_row", "dec_park_slot", "dec_group", "row_valid",
+                 "row_data", "row_last", "res_rd_valid", "res_rd_slot", "res_rd_row",
+                 "bld_offset_held"):
+        getattr(dut, name).value = 0
+    dut.dec_dtype.value = TYPE_BF16
+    dut.rend_ready.value = 1
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def run_traffic(dut, rng, decisions, pause, replays_held=2):
+    """Sends decisions with their rows, pausing rows at random, and counts the outcomes."""
+    pending = deque(decisions)
+    rows = deque()
+    replay_out = 0
+    ends = []
+    pends = []
+    retired = 0
+    cycle = 0
+    idle = 0
+    while pending or rows or idle < 40:
+        await FallingEdge(dut.clk)
+        dut.dec_valid.value = 0
+        # decisions run ahead of the rows, replays only within their credits
+        if pending and (not pending[0]["replay"] or replay_out < replays_held) and \
+                rng.random() < 0.5:
+            decision = pending.popleft()
+            replay_out += decision["replay"]
+            dut.dec_valid.value = 1
+            for field in ("accept", "overwrite", "complete", "replay", "last_row"):
+                getattr(dut, f"dec_{field}").value = decision[field]
+            dut.dec_slot.value = decision["slot"]
+            dut.dec_park_slot.value = decision["park_slot"]
+            for index, data in enumerate(decision["rows"]):
+                rows.append((data, index == len(decision["rows"]) - 1))
+        show = bool(rows) and rng.random() >= pause
+        dut.row_valid.value = int(show)
+        if show:
+            dut.row_data.value, dut.row_last.value = rows[0]
+        await ReadOnly()
+        if show and dut.row_ready.value == 1:
+            rows.popleft()
+        if dut.rend_valid.value == 1:
+            ends.append((int(dut.rend_park_valid.value), dut.rend_slot.value.to_unsigned()))
+            replay_out -= 1
+        if dut.pend_valid.value == 1:
+            pends.append(dut.pend_slot.value.to_unsigned())
+        retired += int(dut.packet_retire.value)
+        assert dut.poison_valid.value == 0, f"cycle {cycle}: poison op"
+        busy = pending or rows or dut.rep_rd_valid.value == 1
+        idle = 0 if busy else idle + 1
+        cycle += 1
+        if cycle >= 20000:
+            ctrl = dut.u_accum.u_ctrl
+            raise AssertionError(
+                f"traffic never drained: {len(pending)} decisions, {len(rows)} rows left, "
+                f"{replay_out} replays out, current valid {ctrl.cur_valid.value} replay "
+                f"{ctrl.cur.value.to_unsigned() >> 0 & 0}, row {ctrl.cur_row.value}, "
+                f"offset {dut.rep_offset_held.value}, bound {ctrl.bound_valid.value}")
+    return ends, pends, retired
+
+
+async def read_row(dut, slot, row):
+    """Reads one row on the spare bank the builder would use, at offset A."""
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        phase = dut.phase.value.to_unsigned()
+        await FallingEdge(dut.clk)
+        if row % 4 == (phase + 1 + OFFSET_A) % 4:
+            break
+    dut.res_rd_valid.value = 1
+    dut.res_rd_slot.value = slot
+    dut.res_rd_row.value = row
+    await FallingEdge(dut.clk)
+    dut.res_rd_valid.value = 0
+    for _ in range(READ_LATENCY - 1):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    data = dut.res_rd_data.value.to_unsigned()
+    return [(data >> (32 * lane)) & MASK32 for lane in range(LANES)]
+
+
+async def check_chunks(dut, chunks):
+    await FallingEdge(dut.clk)
+    dut.bld_offset_held.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    for chunk in chunks:
+        for row in range(chunk.last_row + 1):
+            got = await read_row(dut, chunk.slot, row)
+            for lane in range(LANES):
+                want = chunk.expected[row][lane]
+                assert got[lane] == want, (f"slot {chunk.slot} row {row} lane {lane}: got "
+                                           f"{got[lane]:08x}, expected {want:08x}")
+    await FallingEdge(dut.clk)
+    dut.bld_offset_held.value = 0
+
+
+def make_chunks(rng, count):
+    """Chunks on distinct slots, each with its own parking slot, reused round by round."""
+    slots = list(range(SLOTS))
+    rng.shuffle(slots)
+    pairs = [(slots[2 * i], slots[2 * i + 1]) for i in range(SLOTS // 2)]
+    return [Chunk(rng, *pairs[i % len(pairs)]) for i in range(count)]
+
+
+async def replay_round(dut, rng, pause, count):
+    chunks = make_chunks(rng, count)
+    decisions = []
+    for chunk in chunks:
+        decisions += decisions_of(chunk, park_first=rng.random() < 0.5)
+        if rng.random() < 0.2:
+            decisions.append(refused_replay(rng.randrange(SLOTS)))
+    replays = [d for d in decisions if d["replay"]]
+    ends, pends, retired = await run_traffic(dut, rng, decisions, pause)
+    assert len(ends) == len(replays), f"{len(ends)} replay ends for {len(replays)} replays"
+    want_ends = [(d["accept"], d["park_slot"]) for d in replays]
+    assert ends == want_ends, "replay ends out of order or with the wrong slot"
+    assert pends == [chunk.slot for chunk in chunks], "completions"
+    assert retired == 2 * len(chunks), "packet retires counted replays"
+    await check_chunks(dut, chunks)
+    return len(chunks)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def replays_behind_steady_rows(dut):
+    await start(dut)
+    rng = random.Random(SEED)
+    done = await replay_round(dut, rng, pause=0.0, count=32)
+    dut._log.info("chunks replayed: %d", done)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def replays_behind_paused_rows(dut):
+    """Rows pause at random, so prefetches for a queued replay slip and are read again."""
+    await start(dut)
+    rng = random.Random(SEED + 1)
+    done = 0
+    for pause in (0.1, 0.3, 0.6):
+        done += await replay_round(dut, rng, pause=pause, count=32)
+    dut._log.info("chunks replayed: %d", done)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def replays_with_builder_holding_offsets(dut):
+    """The builder holds one offset or the other, so the reader must wait and take the free one."""
+    await start(dut)
+    rng = random.Random(SEED + 2)
+
+    async def builder():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            phase = dut.phase.value.to_unsigned()
+            held = dut.rep_offset_held.value.to_unsigned()
+            await FallingEdge(dut.clk)
+            current = dut.bld_offset_held.value.to_unsigned()
+            if current and rng.random() < 0.05:
+                dut.bld_offset_held.value = 0
+            elif not current and rng.random() < 0.1:
+                # starts as the builder does, B at phase 0 and A at phase 1
+                if phase == 0 and not held & 2:
+                    dut.bld_offset_held.value = 2
+                elif phase == 1 and not held & 1:
+                    dut.bld_offset_held.value = 1
+
+    task = cocotb.start_soon(builder())
+    chunks = make_chunks(rng, 24)
+    decisions = []
+    for chunk in chunks:
+        decisions += decisions_of(chunk, park_first=True)
+    ends, pends, _retired = await run_traffic(dut, rng, decisions, pause=0.1)
+    task.cancel()
+    assert len(ends) == len(chunks) and pends == [chunk.slot for chunk in chunks]
+    await check_chunks(dut, chunks)
+
+
+# ----------------------------------------------------------------------------
+# Runner
+# ----------------------------------------------------------------------------
+
+
+def test_accum_replay():
+    from cocotb_tools import runner as cocotb_runner
+
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    here = Path(__file__).resolve().parent
+    root = here.parents[2]
+    build = root / "build" / "unit" / "accum_replay"
+    rtl = root / "rtl"
+    sim = cocotb_runner.get_runner("verilator")
+    sim.build(
+        sources=[rtl / f"{name}.sv" for name in (
+            "sbr_pkg", "sbr_ram_1p", "sbr_ram_1r1w", "sbr_fifo", "sbr_fifo_1r1w",
+            "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_secded_enc", "sbr_secded_dec",
+            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_ctrl", "sbr_accum",
+            "sbr_agg_buffer")] + [here / "sbr_accum_tb.sv"],
+        hdl_toplevel="sbr_accum_tb",
+        build_dir=build,
+        defines={"SBR_STREAM_BITS": STREAM_BITS, "SBR_SLOTS": SLOTS},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                    "-Wno-fatal"],
+        timescale=("1ns", "1ps"),
+    )
+    results = sim.test(
+        test_module="test_accum_replay",
+        hdl_toplevel="sbr_accum_tb",
+        build_dir=build,
+        test_dir=here,
+        results_xml=str(build / "results.xml"),
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+17"],
+    )
+    total, failed = cocotb_runner.get_results(results)
+    assert total == 3 and failed == 0
