@@ -56,8 +56,10 @@ module sbr_accum_tb
 
   initial reset_seen = 1'b0;
 
-  always @(negedge rst_n) begin
-    reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
   end
 
   assign core_rst_n = rst_n && reset_seen;

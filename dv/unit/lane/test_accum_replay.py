@@ -95,7 +95,7 @@ async def start(dut):
     dut.dec_dtype.value = TYPE_BF16
     dut.rend_ready.value = 1
     dut.rst_n.value = 0
-    for _ in range(3):
+    for _ in range(12):
         await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
