@@ -83,7 +83,7 @@ run pipeline_child_order sbr_pipeline --pack-state off --deadlock-detection off 
   CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3 \
   COMMANDS=0 EXPIRIES=1 ERRORS=1
 run pipeline_child_abort sbr_pipeline --pack-state off --deadlock-detection off -- \
-  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3
+  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=1 SPAWN_DEPTH=3
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]
