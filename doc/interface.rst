@@ -1645,7 +1645,7 @@ section 8.2.
 ----------------------------
 
 A replay is an op of the slot-op pipeline, issued at the priority of spawned
-ops. At most ``REPLAY_CREDITS`` (2) replays are outstanding at once, each from
+ops. At most ``REPLAY_CREDITS`` (4) replays are outstanding at once, each from
 its issue until the datapath has finished with it, and one chunk has at most
 one replay outstanding. Chunks with a replay waiting are served in rotation
 over the slot numbers. A replay's rows are taken one per cycle between the
@@ -1691,7 +1691,9 @@ A parked contribution counts once in ``GRP_PACKETS``, when it is parked. A
 replay counts in no per-group counter. ``PARKS`` minus ``REPLAYS`` is the
 number of parked contributions still parked or released with their chunk. At
 quiesce it is 0 unless an ordered chunk with a parked contribution has been
-aborted, has timed out or has been poisoned. Bit 14 of ``GRP_STATUS`` reads the child-order bit of the active
+aborted, has timed out or has been poisoned.
+
+Bit 14 of ``GRP_STATUS`` reads the child-order bit of the active
 configuration (section 13.2).
 
 19.6  Latency, Header Lag and Abort Bounds
@@ -1703,7 +1705,7 @@ for 1 KiB BF16 contributions at the default build.
 ==============  =====  ==========================================================
 Term            Value  Meaning
 ==============  =====  ==========================================================
-REPLAY_CREDITS  2      replays outstanding at most
+REPLAY_CREDITS  4      replays outstanding at most
 N_r             8      rows of a replay, ``ceil(length / BEAT_BYTES)``, or
                        ``ceil(length / LANES)`` for FP8
 D_r             8      datapath cycles of a replay, ``4 x ceil(N_r / 4)``
@@ -1723,9 +1725,9 @@ after its last contribution. The first result beat leaves at most
 
     L_0 + REPLAY_CREDITS x D_r + k x (D_r + I)
 
-cycles after the last beat of that contribution, which is ``64 + 20 k``
+cycles after the last beat of that contribution, which is ``80 + 20 k``
 cycles at the default build. In words, the result may wait for the normal
-latency, for the rows of the two replays of other chunks that can hold the
+latency, for the rows of the four replays of other chunks that can hold the
 reserved decision entries, and then, for each of its own replays, for that
 replay's rows at one per cycle and its issue through the slot-op pipeline.
 The bound holds for the traffic of the latency target in section 17. Each
@@ -1733,19 +1735,17 @@ other chunk that has a replay waiting can put one replay ahead of each of the
 chunk's own, and adds ``D_r + 2`` cycles to it.
 
 **Header lag.** Replays and the parking releases that follow them take issue
-slots ahead of headers. A replay's credit comes back no sooner than
-``T_c = 8 + N_r`` cycles after its issue, so replays and parking releases
-take at most ``4 x REPLAY_CREDITS`` cycles of issue in any ``T_c`` cycles. The
-96 cycles of ops ahead of a header in section 15.1 then pass within a longer
-time, and the lag of a header is at most
+slots ahead of the spawn queue and of headers, but after one of them the next
+issue slot goes to the spawn queue or to a waiting header. Between two ops of
+section 15.1 ahead of a header there is therefore at most one replay or
+parking release, and the lag of a header is at most
 
 ::
 
-    9 + 4 x REPLAY_CREDITS + 96 x T_c / (T_c - 4 x REPLAY_CREDITS)
+    105 + 2 x 49 = 203
 
-cycles, under the conditions of section 15.1, where *N_r* is the fewest rows
-of a replay issued in the meantime. The bound is 209 cycles for replays of 8
-rows, 161 cycles for 16 rows, and 881 cycles for replays of one row.
+cycles under the conditions of section 15.1, whatever the length of the
+replays.
 
 **Abort.** Let *P* be the parked contributions of the group when the abort
 starts and *C* the number of its chunks that have any. The parked slots are
@@ -1761,10 +1761,10 @@ pipeline. The abort completes within
     28 x MAX_WINDOW + 44 + 2 x (P + C) + R
 
 cycles, counted as in section 12.5, where ``R = DEC_QUEUE_DEPTH x (ROWS + 1)
-+ I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 34
-(32 packet entries and the 2 replay entries), so the bound is
++ I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 36
+(32 packet entries and the 4 replay entries), so the bound is
 ``492 + 2 x (P + C)`` cycles without a replay in flight and
-``810 + 2 x (P + C)`` with one, at the default build. Every parked entry of
+``828 + 2 x (P + C)`` with one, at the default build. Every parked entry of
 another group's chunk that is released ahead of the group's own adds 2
 cycles. The replay term holds while the sources send each packet without
 pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of

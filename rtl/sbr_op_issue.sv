@@ -223,6 +223,8 @@ module sbr_op_issue
   logic [SkipW-1:0] bg_skipped;
   logic             force_bg;
   logic             replay_waiting;
+  logic             class_last;
+  logic             class_yield;
   logic             first_waiting;
   logic             pick_spawn;
   logic             pick_hdr;
@@ -233,15 +235,17 @@ module sbr_op_issue
   // One op every two cycles; a waiting background op takes every fourth slot
   // even over spawned ops, which still drain at three slots in four. Parking
   // releases and replays go ahead of the spawn queue, because the credits
-  // bound them.
+  // bound them. They yield the slot after one of theirs to a waiting header,
+  // so short replays can never hold headers back for long.
   assign issue_slot = !op_valid;
   assign force_bg = bg_waiting && (32'(bg_skipped) == BgShare - 1);
-  assign replay_waiting = replay_valid && credit_free;
-  assign first_waiting = prel_waiting || replay_waiting || !spawn_empty;
+  assign class_yield = class_last && hdr_valid;
+  assign replay_waiting = replay_valid && credit_free && !class_yield;
+  assign first_waiting = (prel_waiting && !class_yield) || replay_waiting || !spawn_empty;
   assign pick_bg = issue_slot && bg_waiting && (force_bg || (!first_waiting && !hdr_valid));
-  assign pick_prel = issue_slot && prel_waiting && !force_bg;
+  assign pick_prel = issue_slot && prel_waiting && !class_yield && !force_bg;
   assign pick_replay = issue_slot && replay_waiting && !prel_waiting && !force_bg;
-  assign pick_spawn = issue_slot && !spawn_empty && !prel_waiting && !replay_waiting && !force_bg;
+  assign pick_spawn = issue_slot && !spawn_empty && !pick_prel && !replay_waiting && !force_bg;
   assign pick_hdr = issue_slot && !first_waiting && hdr_valid && !force_bg;
   assign pick_any = pick_bg || pick_prel || pick_replay || pick_spawn || pick_hdr;
   assign pick_op = pick_any && !pick_gap;
@@ -249,6 +253,14 @@ module sbr_op_issue
   assign spawn_pop = pick_spawn;
   assign hdr_ready = pick_hdr;
   assign replay_ready = pick_replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_last <= 1'b0;
+    end else if (issue_slot && pick_any) begin
+      class_last <= pick_prel || pick_replay;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,6 +441,10 @@ module sbr_op_issue
   // Replay credits
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(replay_credits) <= REPLAY_CREDITS);
+
+  a_replay_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_slot && class_last && hdr_valid |-> !pick_prel && !pick_replay);
 
   a_replay_takes_credit :
   assert property (@(posedge clk) disable iff (!rst_n) pick_replay |-> credit_free);

@@ -85,7 +85,7 @@ package sbr_pkg;
   localparam int ROW_CREDITS = 16;
   // Child-order replays hold decision-queue entries of their own, because a
   // replay takes no ingress credit
-  localparam int REPLAY_CREDITS = 2;
+  localparam int REPLAY_CREDITS = 4;
   localparam int DEC_QUEUE_DEPTH = PACKET_CREDITS + REPLAY_CREDITS;
   localparam int HDR_WAIT_LIMIT = 8;
   localparam int EVT_SOURCES = 6;

@@ -26,7 +26,7 @@ NAMES = {FP32: "FP32", BF16: "BF16", FP16: "FP16", INT32: "INT32", E4M3: "E4M3",
          E5M2: "E5M2"}
 PARENT_PORT = 0x72
 TICK = 256
-DEC_QUEUE_DEPTH = 34
+DEC_QUEUE_DEPTH = 36
 REPLAY_ISSUE = 12
 
 # element type, code type and canonical NaN code of each floating-point format

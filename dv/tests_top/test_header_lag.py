@@ -13,7 +13,7 @@ from tb.bench import TestFailure, cycle_now
 from tb.traffic import make_payload
 
 # Stated lag bound and one-row packet rate
-LAG_BOUND = 104
+LAG_BOUND = 105
 ALONE_CYCLES_PER_PACKET = 4
 OP_CYCLES = 2
 

@@ -21,7 +21,7 @@ BF16 = arith.DT_BF16
 TICK = 256
 # decision-queue entries (packets and replays), and cycles from the decision that leaves
 # a replay waiting to its own decision
-DEC_QUEUE_DEPTH = 34
+DEC_QUEUE_DEPTH = 36
 REPLAY_ISSUE = 12
 
 

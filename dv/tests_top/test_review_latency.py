@@ -16,7 +16,7 @@ from test_review import ChildOrderReview, ReviewTest
 LATENCY_TARGET = 48
 # replays outstanding at most, and cycles from the decision that leaves a replay waiting
 # to its own decision
-REPLAY_CREDITS = 2
+REPLAY_CREDITS = 4
 REPLAY_ISSUE = 12
 HEADER_MASK = (1 << 128) - 1
 
