@@ -10,7 +10,8 @@ module sbr_alloc_formal
     input logic clk,
     input logic rst_n,
     input logic g2a_request,
-    input g2a_t g2a_candidate
+    input g2a_t g2a_candidate,
+    input logic gap_grant
 );
 
   // --------------------------------------------------------------------------
@@ -24,8 +25,13 @@ module sbr_alloc_formal
   localparam int Copies = 2 * MapRows;
   localparam int CopyAddrW = MapAddrW + 1;
   localparam int SweepLen = (MapRows > CFG.SLOTS) ? MapRows : CFG.SLOTS;
+  localparam int Children = CFG.MAX_CHILDREN;
+  localparam int CursorW = $clog2(Children + 1);
   localparam int Stages = QUARANTINE_CYCLES - 1;
-  localparam int Places = CFG.SLOTS + Stages + 3;
+  localparam int HeadDepth = 4;
+  localparam int DirPlaces = CFG.SLOTS * Children;
+  localparam int Places = CFG.SLOTS + 1 + HeadDepth + Stages + 1 + DirPlaces + Children + 1 + 2 +
+      CFG.SLOTS + 1 + 2;
   localparam int CountW = SlotBits + 2;
 
   // Same layout as the window map and usage rows inside stage A
@@ -45,6 +51,24 @@ module sbr_alloc_formal
     logic [QUOTA_W-1:0] used;
     logic [QUOTA_W-1:0] quota;
   } usage_t;
+
+  // Same layout as the directory row and drain request inside sbr_park_dir
+  typedef struct packed {
+    logic [Children-1:0][SlotBits-1:0] park_slot;
+    logic [Children-1:0]               parked;
+    logic [SEQ_W-1:0]                  seq;
+    logic [LEN_W-1:0]                  length;
+    dtype_e                            dtype;
+    red_op_e                           opcode;
+    logic [CursorW-1:0]                count;
+    logic [CursorW-1:0]                cursor;
+    logic                              ordered;
+  } dir_row_t;
+
+  typedef struct packed {
+    logic [SlotBits-1:0]  slot;
+    logic [GroupBits-1:0] group;
+  } drain_req_t;
 
   function automatic logic exactly_one(logic [Places-1:0] bits);
     return (bits != '0) && ((bits & (bits - 1'b1)) == '0);
@@ -72,7 +96,7 @@ module sbr_alloc_formal
   logic                       newest_wr_set;
   logic         [  SEQ_W-1:0] newest_wr_seq;
   logic                       init_done;
-  logic         [  GEN_W-1:0] slot_gen         [CFG.SLOTS];
+  logic         [  GEN_W-1:0] slot_gen           [CFG.SLOTS];
   logic                       release_valid;
   logic         [   SLOT_W:0] free_slots;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,6 +109,8 @@ module sbr_alloc_formal
   logic                       idle_valid;
   logic         [GROUP_W-1:0] idle_group;
   group_state_e               status_state;
+  logic                       status_child_order;
+  logic                       gap_valid;
   logic         [QUOTA_W-1:0] status_rd_used;
   logic         [QUOTA_W-1:0] status_rd_quota;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -94,27 +120,28 @@ module sbr_alloc_formal
   sbr_group_table #(
       .CFG(CFG)
   ) u_group_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .op_valid       (1'b0),
-      .op             ('0),
-      .g2a_valid      (unused_g2a_valid),
-      .g2a            (unused_g2a),
-      .grp_rd_group   (grp_rd_group),
-      .grp_rd_state   (grp_rd_state),
-      .grp_rd_ptr     (grp_rd_ptr),
-      .grp_wr_valid   (grp_wr_valid),
-      .grp_wr_group   (grp_wr_group),
-      .grp_wr_state   (grp_wr_state),
-      .grp_wr_ptr     (grp_wr_ptr),
-      .newest_wr_valid(newest_wr_valid),
-      .newest_wr_group(newest_wr_group),
-      .newest_wr_all  (newest_wr_all),
-      .newest_wr_pos  (newest_wr_pos),
-      .newest_wr_set  (newest_wr_set),
-      .newest_wr_seq  (newest_wr_seq),
-      .status_group   ('0),
-      .status_state   (status_state)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .op_valid          (1'b0),
+      .op                ('0),
+      .g2a_valid         (unused_g2a_valid),
+      .g2a               (unused_g2a),
+      .grp_rd_group      (grp_rd_group),
+      .grp_rd_state      (grp_rd_state),
+      .grp_rd_ptr        (grp_rd_ptr),
+      .grp_wr_valid      (grp_wr_valid),
+      .grp_wr_group      (grp_wr_group),
+      .grp_wr_state      (grp_wr_state),
+      .grp_wr_ptr        (grp_wr_ptr),
+      .newest_wr_valid   (newest_wr_valid),
+      .newest_wr_group   (newest_wr_group),
+      .newest_wr_all     (newest_wr_all),
+      .newest_wr_pos     (newest_wr_pos),
+      .newest_wr_set     (newest_wr_set),
+      .newest_wr_seq     (newest_wr_seq),
+      .status_group      ('0),
+      .status_state      (status_state),
+      .status_child_order(status_child_order)
   );
 
   sbr_slot_alloc #(
@@ -148,6 +175,8 @@ module sbr_alloc_formal
       .idle_valid     (idle_valid),
       .idle_group     (idle_group),
       .free_slots     (free_slots),
+      .gap_valid      (gap_valid),
+      .gap_ready      (gap_grant),
       .status_rd_valid(1'b0),
       .status_rd_group('0),
       .status_rd_used (status_rd_used),
@@ -155,31 +184,58 @@ module sbr_alloc_formal
   );
 
   // ==========================================================================
-  // Ownership record
+  // Ownership records
   // ==========================================================================
 
-  // Written at the decide cycle of stage A, on the same edge as the map
+  // Map owners and replay holders, written at the decide cycle of stage A on
+  // the same edge as the map, the directory and the used count
   logic                 alloc;
+  logic                 open_park;
   logic                 release_exec;
+  logic                 replay_take;
+  logic                 prel_exec;
   logic [ SlotBits-1:0] head_slot;
   logic [ SlotBits-1:0] ref_slot;
+  logic [ SlotBits-1:0] replay_slot;
+  logic [GroupBits-1:0] decide_group;
   logic [CFG.SLOTS-1:0] owner_valid;
   logic [CopyAddrW-1:0] owner_addr   [CFG.SLOTS];
+  logic [CFG.SLOTS-1:0] held_valid;
+  logic [CFG.SLOTS-1:0] held_open;
+  logic [GroupBits-1:0] held_group   [CFG.SLOTS];
+  logic                 prel_issue;
 
   assign alloc        = u_alloc.alloc;
+  assign open_park    = u_alloc.open_park;
   assign release_exec = u_alloc.release_exec;
+  assign replay_take  = u_alloc.is_replay && (u_alloc.verdict == CV_REPLAY);
+  assign prel_exec    = u_alloc.prel_exec;
   assign head_slot    = u_alloc.head_slot;
   assign ref_slot     = u_alloc.ref_slot;
+  assign replay_slot  = u_alloc.replay_slot;
+  assign decide_group = u_alloc.group_q[GroupBits-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_valid <= '0;
+      held_valid  <= '0;
+      held_open   <= '0;
     end else begin
       if (release_exec) begin
         owner_valid[ref_slot] <= 1'b0;
       end
       if (alloc) begin
         owner_valid[head_slot] <= 1'b1;
+      end
+      if (prel_issue) begin
+        held_open[g2a.op.target.slot[SlotBits-1:0]] <= 1'b0;
+      end
+      if (prel_exec) begin
+        held_valid[ref_slot] <= 1'b0;
+      end
+      if (replay_take) begin
+        held_valid[replay_slot] <= 1'b1;
+        held_open[replay_slot]  <= 1'b1;
       end
     end
   end
@@ -188,25 +244,155 @@ module sbr_alloc_formal
     if (alloc) begin
       owner_addr[head_slot] <= {u_alloc.map_addr_q, u_alloc.copy_q};
     end
+    if (replay_take) begin
+      held_group[replay_slot] <= decide_group;
+    end
   end
 
-  // Slots owned per group and in total
-  logic [CountW-1:0] group_used  [CFG.GROUPS];
-  logic [CountW-1:0] owned_total;
+  function automatic logic [GroupBits-1:0] owner_group(logic [SlotBits-1:0] slot);
+    return owner_addr[slot][CopyAddrW-1-:GroupBits];
+  endfunction
+
+  // ==========================================================================
+  // Views of the map, the usage rows, the directory, the drainer and the
+  // free list
+  // ==========================================================================
+
+  map_copy_t                  map_copy      [    Copies];
+  logic                       copy_swept    [    Copies];
+  usage_t                     usage_row     [CFG.GROUPS];
+  logic                       usage_swept   [CFG.GROUPS];
+  logic       [CFG.SLOTS-1:0] list_live;
+  logic       [ SlotBits-1:0] list_entry    [ CFG.SLOTS];
+  logic       [   CountW-1:0] hold_count;
+  dir_row_t                   dir_mem       [ CFG.SLOTS];
+  logic       [CFG.SLOTS-1:0] fifo_live;
+  drain_req_t                 fifo_entry    [ CFG.SLOTS];
+  drain_req_t                 current;
+  logic                       current_valid;
+  logic                       row_loaded;
+  logic       [ Children-1:0] left;
+  logic       [ SlotBits-1:0] left_slot     [  Children];
+  // A chunk whose directory row still names its parked slots
+  logic       [CFG.SLOTS-1:0] row_in_force;
+  logic       [GroupBits-1:0] chunk_group   [ CFG.SLOTS];
 
   always_comb begin
-    owned_total = '0;
+    map_row_t row;
+    for (int r = 0; r < MapRows; r++) begin
+      row = map_row_t'(u_alloc.u_map_ram.mem[r]);
+      if (u_alloc.map_wb_valid && (32'(u_alloc.map_wb_addr) == r)) begin
+        row = u_alloc.map_wb_data;
+      end
+      map_copy[2*r]     = row.copy0;
+      map_copy[2*r+1]   = row.copy1;
+      copy_swept[2*r]   = init_done || (32'(u_alloc.sweep_index) > r);
+      copy_swept[2*r+1] = copy_swept[2*r];
+    end
     for (int g = 0; g < CFG.GROUPS; g++) begin
-      group_used[g] = '0;
-      for (int s = 0; s < CFG.SLOTS; s++) begin
-        if (owner_valid[s] && (32'(owner_addr[s][CopyAddrW-1-:GroupBits]) == g)) begin
-          group_used[g] = group_used[g] + 1'b1;
+      usage_row[g]   = usage_t'(u_alloc.u_usage_ram.mem[g]);
+      usage_swept[g] = init_done || (32'(u_alloc.sweep_index) > g);
+    end
+    for (int i = 0; i < CFG.SLOTS; i++) begin
+      list_entry[i] = u_alloc.u_free_list.u_ram.mem[i];
+      list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_free_list.rd_ptr)) <
+          32'(u_alloc.u_free_list.stored);
+    end
+    hold_count = '0;
+    for (int j = 0; j < Stages; j++) begin
+      hold_count = hold_count + CountW'(u_alloc.u_free_list.hold_valid[j]);
+    end
+    for (int c = 0; c < CFG.SLOTS; c++) begin
+      dir_mem[c] = dir_row_t'(u_alloc.u_park_dir.u_dir_ram.mem[c]);
+      fifo_entry[c] = drain_req_t'(u_alloc.u_park_dir.u_drain_fifo.u_ram.mem[c]);
+      fifo_live[c]  = 32'(SlotBits'(SlotBits'(c) - u_alloc.u_park_dir.u_drain_fifo.rd_ptr)) <
+          32'(u_alloc.u_park_dir.u_drain_fifo.count);
+    end
+    current       = drain_req_t'(u_alloc.u_park_dir.current);
+    current_valid = u_alloc.u_park_dir.current_valid;
+    row_loaded    = u_alloc.u_park_dir.row_loaded;
+    left          = u_alloc.u_park_dir.left;
+    for (int k = 0; k < Children; k++) begin
+      left_slot[k] = u_alloc.u_park_dir.left_slot[k];
+    end
+    for (int c = 0; c < CFG.SLOTS; c++) begin
+      row_in_force[c] = owner_valid[c] ||
+          (current_valid && !row_loaded && (32'(current.slot) == c));
+      chunk_group[c] = owner_valid[c] ? owner_group(SlotBits'(c)) : current.group;
+      for (int i = 0; i < CFG.SLOTS; i++) begin
+        if (fifo_live[i] && (32'(fifo_entry[i].slot) == c)) begin
+          row_in_force[c] = 1'b1;
+          chunk_group[c]  = fifo_entry[i].group;
         end
       end
     end
-    for (int s = 0; s < CFG.SLOTS; s++) begin
-      owned_total = owned_total + CountW'(owner_valid[s]);
+  end
+
+  // Drainer releases between the read cycle and the decide cycle
+  logic flight_entry_dir;
+  logic flight_entry_dec;
+  logic flight_chunk_dir;
+  logic flight_chunk_dec;
+
+  assign flight_entry_dir = u_alloc.dir_drain && u_alloc.dir_drain_entry;
+  assign flight_entry_dec = u_alloc.dec_drain && u_alloc.dec_drain_entry;
+  assign flight_chunk_dir = u_alloc.dir_drain && !u_alloc.dir_drain_entry;
+  assign flight_chunk_dec = u_alloc.dec_drain && !u_alloc.dec_drain_entry;
+
+  // Slots held per group: owned, parked, held by a replay, or in a drainer
+  // release that has not reached the used count
+  logic [CountW-1:0] group_used[CFG.GROUPS];
+  logic [CountW-1:0] owned_total;
+  logic [CountW-1:0] parked_total;
+  logic [CountW-1:0] held_total;
+  logic [CountW-1:0] drain_total;
+
+  always_comb begin
+    owned_total  = '0;
+    parked_total = '0;
+    held_total   = '0;
+    drain_total  = '0;
+    for (int g = 0; g < CFG.GROUPS; g++) begin
+      group_used[g] = '0;
     end
+    for (int s = 0; s < CFG.SLOTS; s++) begin
+      if (owner_valid[s]) begin
+        owned_total = owned_total + 1'b1;
+        group_used[owner_group(SlotBits'(s))] = group_used[owner_group(SlotBits'(s))] + 1'b1;
+      end
+      if (held_valid[s]) begin
+        held_total = held_total + 1'b1;
+        group_used[held_group[s]] = group_used[held_group[s]] + 1'b1;
+      end
+    end
+    for (int c = 0; c < CFG.SLOTS; c++) begin
+      for (int k = 0; k < Children; k++) begin
+        if (row_in_force[c] && dir_mem[c].parked[k]) begin
+          parked_total = parked_total + 1'b1;
+          group_used[chunk_group[c]] = group_used[chunk_group[c]] + 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < Children; k++) begin
+      if (current_valid && row_loaded && left[k]) begin
+        parked_total = parked_total + 1'b1;
+        group_used[current.group] = group_used[current.group] + 1'b1;
+      end
+    end
+    if (flight_entry_dir) begin
+      parked_total = parked_total + 1'b1;
+      group_used[u_alloc.dir_group[GroupBits-1:0]] =
+          group_used[u_alloc.dir_group[GroupBits-1:0]] + 1'b1;
+    end
+    if (flight_entry_dec) begin
+      parked_total = parked_total + 1'b1;
+      group_used[decide_group] = group_used[decide_group] + 1'b1;
+    end
+    for (int i = 0; i < CFG.SLOTS; i++) begin
+      drain_total = drain_total + CountW'(fifo_live[i]);
+    end
+    drain_total = drain_total + CountW'(current_valid) + CountW'(flight_chunk_dir) +
+        CountW'(flight_chunk_dec);
   end
 
   // ==========================================================================
@@ -215,24 +401,33 @@ module sbr_alloc_formal
 
   // Ops reach stage A two cycles apart once it is initialized. The command
   // engine issues a flip, a free or a clear walk only for a draining or
-  // aborting group that owns no slot, and an abort walk only while the group
-  // is aborting. An op that breaks this becomes an idle cycle. The group
-  // configuration copies are left free, which covers every configuration
-  // change the command engine can make.
+  // aborting group that holds no slot, and an abort walk only while the
+  // group is aborting. A replay names a chunk slot owned by its group or
+  // carries an old generation (neither the slot's nor the next), and a
+  // parking release
+  // names a slot held by an accepted replay of its group, once. An op that
+  // breaks this becomes an idle cycle. The configuration copies are free
+  // apart from the child count, which commands check.
   op_t                          candidate;
   logic         [GroupBits-1:0] candidate_group;
+  logic         [ SlotBits-1:0] candidate_slot;
   group_state_e                 candidate_state;
   logic                         group_in_range;
   logic                         slot_in_range;
+  logic                         children_legal;
   logic                         group_quiet;
   logic                         op_legal;
 
   assign candidate = g2a_candidate.op;
   assign candidate_group = candidate.group[GroupBits-1:0];
+  assign candidate_slot = candidate.target.slot[SlotBits-1:0];
   assign candidate_state = u_group_table.state_q[candidate_group];
   assign group_in_range = 32'(candidate.group) < CFG.GROUPS;
   assign slot_in_range = 32'(candidate.target.slot) < CFG.SLOTS;
-  assign group_quiet     = (candidate_state inside {GS_DRAINING, GS_ABORTING}) &&
+  assign children_legal = (g2a_candidate.cfg0.children != '0) &&
+      (32'(g2a_candidate.cfg0.children) <= Children) && (g2a_candidate.cfg1.children != '0) &&
+      (32'(g2a_candidate.cfg1.children) <= Children);
+  assign group_quiet = (candidate_state inside {GS_DRAINING, GS_ABORTING}) &&
       (group_used[candidate_group] == '0);
 
   always_comb begin
@@ -246,6 +441,15 @@ module sbr_alloc_formal
       OK_RELEASE: begin
         op_legal = slot_in_range && (candidate.target.mark inside
             {MARK_NONE, MARK_TIMEOUT, MARK_POISON, MARK_FRAMING, MARK_EXPIRED});
+      end
+      OK_REPLAY: begin
+        op_legal = slot_in_range && (slot_gen[candidate_slot] + 1'b1 != candidate.target.gen) &&
+            ((owner_valid[candidate_slot] && (owner_group(candidate_slot) == candidate_group)) ||
+            (slot_gen[candidate_slot] != candidate.target.gen));
+      end
+      OK_PREL: begin
+        op_legal = slot_in_range && held_open[candidate_slot] &&
+            (held_group[candidate_slot] == candidate_group);
       end
       OK_CMD: begin
         unique case (candidate.cmd.cmd)
@@ -266,52 +470,32 @@ module sbr_alloc_formal
     endcase
   end
 
-  logic g2a_valid_q;
+  // A gap granted to the drainer keeps the op cycles two and three cycles
+  // later empty, as op issue does
+  logic       g2a_valid_q;
+  logic       g2a_valid_q2;
+  logic [2:0] gap_taken;
 
-  assign g2a_valid = g2a_request && op_legal && group_in_range && !g2a_valid_q && init_done;
-  assign g2a       = g2a_candidate;
+  assign g2a_valid = g2a_request && op_legal && group_in_range && children_legal &&
+      !g2a_valid_q && init_done && !gap_taken[1] && !gap_taken[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      g2a_valid_q <= 1'b0;
+      gap_taken <= '0;
     end else begin
-      g2a_valid_q <= g2a_valid;
+      gap_taken <= {gap_taken[1:0], gap_valid && gap_grant};
     end
   end
+  assign g2a = g2a_candidate;
+  assign prel_issue = g2a_valid && (g2a.op.kind == OK_PREL);
 
-  // ==========================================================================
-  // Views of the map, the usage rows and the free list
-  // ==========================================================================
-
-  map_copy_t                 map_copy   [    Copies];
-  logic                      copy_swept [    Copies];
-  usage_t                    usage_row  [CFG.GROUPS];
-  logic                      usage_swept[CFG.GROUPS];
-  logic      [CFG.SLOTS-1:0] list_live;
-  logic      [ SlotBits-1:0] list_entry [ CFG.SLOTS];
-  logic      [   CountW-1:0] hold_count;
-
-  always_comb begin
-    map_row_t row;
-    for (int r = 0; r < MapRows; r++) begin
-      row               = map_row_t'(u_alloc.u_map_ram.mem[r]);
-      map_copy[2*r]     = row.copy0;
-      map_copy[2*r+1]   = row.copy1;
-      copy_swept[2*r]   = init_done || (32'(u_alloc.sweep_index) > r);
-      copy_swept[2*r+1] = copy_swept[2*r];
-    end
-    for (int g = 0; g < CFG.GROUPS; g++) begin
-      usage_row[g]   = usage_t'(u_alloc.u_usage_ram.mem[g]);
-      usage_swept[g] = init_done || (32'(u_alloc.sweep_index) > g);
-    end
-    for (int i = 0; i < CFG.SLOTS; i++) begin
-      list_entry[i] = u_alloc.u_free_list.u_ram.mem[i];
-      list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_free_list.rd_ptr)) <
-          32'(u_alloc.u_free_list.stored);
-    end
-    hold_count = '0;
-    for (int j = 0; j < Stages; j++) begin
-      hold_count = hold_count + CountW'(u_alloc.u_free_list.hold_valid[j]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g2a_valid_q  <= 1'b0;
+      g2a_valid_q2 <= 1'b0;
+    end else begin
+      g2a_valid_q  <= g2a_valid;
+      g2a_valid_q2 <= g2a_valid_q;
     end
   end
 
@@ -345,25 +529,61 @@ module sbr_alloc_formal
     end
   end
 
-  // Each slot sits in exactly one place: free list, quarantine or an owner
+  // Each slot sits in exactly one place: the free list (a live RAM entry,
+  // the RAM output, a head register or a quarantine stage), a map owner, a
+  // set entry of a directory row in force, an entry the drainer has loaded,
+  // an accepted replay, a drainer release in flight, or the drain FIFO, the
+  // drainer's current chunk or its release in flight
   logic slot_partition;
 
   always_comb begin
     logic [Places-1:0] places;
+    int                base;
     slot_partition = 1'b1;
     for (int s = 0; s < CFG.SLOTS; s++) begin
       places = '0;
       for (int i = 0; i < CFG.SLOTS; i++) begin
         places[i] = list_live[i] && (32'(list_entry[i]) == s);
       end
+      base = CFG.SLOTS;
+      places[base] = u_alloc.u_free_list.fetch_q && (32'(u_alloc.u_free_list.rd_data) == s);
+      base = base + 1;
+      for (int h = 0; h < HeadDepth; h++) begin
+        places[base+h] = (h < 32'(u_alloc.u_free_list.head_count)) &&
+            (32'(u_alloc.u_free_list.heads[h]) == s);
+      end
+      base = base + HeadDepth;
       for (int j = 0; j < Stages; j++) begin
-        places[CFG.SLOTS+j] = u_alloc.u_free_list.hold_valid[j] &&
+        places[base+j] = u_alloc.u_free_list.hold_valid[j] &&
             (32'(u_alloc.u_free_list.hold_slot[j]) == s);
       end
-      places[Places-3] = u_alloc.u_free_list.fetch_q && (32'(u_alloc.u_free_list.rd_data) == s);
-      places[Places-2] = u_alloc.u_free_list.head_valid &&
-          (32'(u_alloc.u_free_list.head_slot) == s);
-      places[Places-1] = owner_valid[s];
+      base = base + Stages;
+      places[base] = owner_valid[s];
+      base = base + 1;
+      for (int c = 0; c < CFG.SLOTS; c++) begin
+        for (int k = 0; k < Children; k++) begin
+          places[base+c*Children+k] = row_in_force[c] && dir_mem[c].parked[k] &&
+              (32'(dir_mem[c].park_slot[k]) == s);
+        end
+      end
+      base = base + DirPlaces;
+      for (int k = 0; k < Children; k++) begin
+        places[base+k] = current_valid && row_loaded && left[k] && (32'(left_slot[k]) == s);
+      end
+      base = base + Children;
+      places[base] = held_valid[s];
+      base = base + 1;
+      places[base] = flight_entry_dir && (32'(u_alloc.dir_drain_slot) == s);
+      places[base+1] = flight_entry_dec && (32'(u_alloc.dec_drain_slot) == s);
+      base = base + 2;
+      for (int i = 0; i < CFG.SLOTS; i++) begin
+        places[base+i] = fifo_live[i] && (32'(fifo_entry[i].slot) == s);
+      end
+      base = base + CFG.SLOTS;
+      places[base] = current_valid && (32'(current.slot) == s);
+      base = base + 1;
+      places[base] = flight_chunk_dir && (32'(u_alloc.dir_drain_slot) == s);
+      places[base+1] = flight_chunk_dec && (32'(u_alloc.dec_drain_slot) == s);
       if (init_done || (32'(u_alloc.sweep_index) > s)) begin
         slot_partition = slot_partition && exactly_one(places);
       end else begin
@@ -372,28 +592,39 @@ module sbr_alloc_formal
     end
   end
 
-  // Free list bookkeeping
+  // Free list and drain FIFO bookkeeping
   logic list_counts;
+  logic fifo_counts;
 
   assign list_counts =
       (32'(u_alloc.u_free_list.stored) <= CFG.SLOTS) &&
       (SlotBits'(u_alloc.u_free_list.wr_ptr - u_alloc.u_free_list.rd_ptr) ==
        SlotBits'(u_alloc.u_free_list.stored)) &&
       (32'(u_alloc.u_free_list.free_count) == 32'(u_alloc.u_free_list.stored) +
-       32'(u_alloc.u_free_list.head_valid) + 32'(u_alloc.u_free_list.fetch_q)) &&
+       32'(u_alloc.u_free_list.head_count) + 32'(u_alloc.u_free_list.fetch_q)) &&
+      (32'(u_alloc.u_free_list.head_count) + 32'(u_alloc.u_free_list.fetch_q) <= HeadDepth) &&
       (32'(u_alloc.u_free_list.available) ==
-       32'(u_alloc.u_free_list.free_count) + 32'(hold_count)) &&
-      !(u_alloc.u_free_list.fetch_q && u_alloc.u_free_list.head_valid) &&
-      (u_alloc.u_free_list.fetch_q ||
-       (u_alloc.u_free_list.head_valid == (u_alloc.u_free_list.free_count != '0)));
+       32'(u_alloc.u_free_list.free_count) + 32'(hold_count));
 
-  // Free plus quarantined plus owned slots
+  assign fifo_counts =
+      (32'(u_alloc.u_park_dir.u_drain_fifo.count) <= CFG.SLOTS) &&
+      (SlotBits'(u_alloc.u_park_dir.u_drain_fifo.wr_ptr -
+                 u_alloc.u_park_dir.u_drain_fifo.rd_ptr) ==
+       SlotBits'(u_alloc.u_park_dir.u_drain_fifo.count)) &&
+      (!u_alloc.u_park_dir.u_drain_fifo.bypass_valid ||
+       (u_alloc.u_park_dir.u_drain_fifo.count != '0)) &&
+      ((u_alloc.u_park_dir.u_drain_fifo.count == '0) ||
+       (u_alloc.u_park_dir.u_drain_fifo.rdata ==
+        u_alloc.u_park_dir.u_drain_fifo.u_ram.mem[u_alloc.u_park_dir.u_drain_fifo.rd_ptr]));
+
+  // Free, quarantined, owned, parked, held and draining slots
   logic conservation;
 
-  assign conservation = !init_done || (32'(free_slots) + 32'(owned_total) == CFG.SLOTS);
+  assign conservation = !init_done || (32'(free_slots) + 32'(owned_total) + 32'(parked_total) +
+      32'(held_total) + 32'(drain_total) == CFG.SLOTS);
 
-  // Used count of every group equals the slots it owns, and a free group
-  // owns none
+  // Used count of every group equals the slots it holds, and a free group
+  // holds none
   logic used_matches;
   logic free_groups_empty;
 
@@ -410,22 +641,53 @@ module sbr_alloc_formal
     end
   end
 
+  // A row with set entries belongs to an ordered chunk, so its release
+  // goes through the drainer
+  logic parked_ordered;
+
+  always_comb begin
+    parked_ordered = 1'b1;
+    for (int c = 0; c < CFG.SLOTS; c++) begin
+      if (owner_valid[c] && (dir_mem[c].parked != '0) && !dir_mem[c].ordered) begin
+        parked_ordered = 1'b0;
+      end
+    end
+  end
+
   // Used count at the decide cycle, and allocation only into an active group
   logic used_no_underflow;
   logic used_within_quota;
   logic alloc_active;
 
-  assign used_no_underflow = !release_exec || (u_alloc.usage.used != '0);
-  assign used_within_quota = !alloc || (u_alloc.usage.used < u_alloc.usage.quota);
-  assign alloc_active      = !alloc || (u_alloc.state_q == GS_ACTIVE);
+  assign used_no_underflow = !u_alloc.count_down || (u_alloc.usage.used != '0);
+  assign used_within_quota = !u_alloc.count_up ||
+      (32'(u_alloc.usage.used) + ((alloc && open_park) ? 2 : 1) <= 32'(u_alloc.usage.quota));
+  assign alloc_active = !alloc || (u_alloc.state_q == GS_ACTIVE);
 
-  // A release whose generation differs from the slot's when stage A reads it
+  // Every parking slot leaves once: an accepted replay takes the entry at the
+  // cursor of an owned chunk, a parking release finds its slot held by a
+  // replay, and the drainer releases what it loaded
+  logic replay_parked;
+  logic prel_held;
+
+  assign replay_parked = !replay_take || (owner_valid[ref_slot] && (owner_group(
+      ref_slot
+  ) == decide_group) && dir_mem[ref_slot].parked[dir_mem[ref_slot].cursor[$clog2(
+      Children
+  )-1:0]] && (dir_mem[ref_slot].park_slot[dir_mem[ref_slot].cursor[$clog2(
+      Children
+  )-1:0]] == replay_slot));
+  assign prel_held = !prel_exec || (held_valid[ref_slot] && !held_open[ref_slot] &&
+                                    (held_group[ref_slot] == decide_group));
+
+  // A release whose generation differs from the slot's in the directory
+  // cycle changes nothing in its decide cycle and names no slot
   logic stale_release_read;
   logic stale_release_decide;
   logic stale_release_quiet;
 
-  assign stale_release_read = g2a_valid && (g2a.op.kind == OK_RELEASE) &&
-      (slot_gen[g2a.op.target.slot[SlotBits-1:0]] != g2a.op.target.gen);
+  assign stale_release_read = u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_RELEASE) &&
+      (slot_gen[u_alloc.dir_op_q.target.slot[SlotBits-1:0]] != u_alloc.dir_op_q.target.gen);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,26 +697,85 @@ module sbr_alloc_formal
     end
   end
 
-  assign stale_release_quiet = !release_exec && !u_alloc.gen_bump &&
-      !(u_alloc.u_map_ram.en && u_alloc.u_map_ram.we) &&
-      !(u_alloc.u_usage_ram.en && u_alloc.u_usage_ram.we);
+  assign stale_release_quiet = !release_exec && !u_alloc.gen_bump && !u_alloc.map_write &&
+      !u_alloc.usage_write && !u_alloc.to_free && !u_alloc.release_drains;
 
-  // Ops stay two cycles apart, the group state read by stage A is still
-  // current when it decides, and nothing runs or is owned during the sweep
-  logic pipeline_state;
-  int   filled_slots;
+  // Stage registers against what they were read from. Ops stay two cycles
+  // apart and never share a cycle with a drainer release, and nothing runs
+  // or is held during the sweep.
+  logic                pipeline_state;
+  logic                stage_rows;
+  int                  filled_slots;
+  logic [SlotBits-1:0] decide_dir_slot;
+  logic [SlotBits-1:0] dir_ref;
 
   assign filled_slots = (32'(u_alloc.sweep_index) < CFG.SLOTS) ? 32'(u_alloc.sweep_index) :
       CFG.SLOTS;
 
-  assign pipeline_state = (g2a_valid_q == u_alloc.decide) &&
-      (!u_alloc.decide ||
-       ((u_alloc.state_q == u_group_table.state_q[u_alloc.op_q.group[GroupBits-1:0]]) &&
-        (u_alloc.ptr_q == u_group_table.ptr_q[u_alloc.op_q.group[GroupBits-1:0]]))) &&
+  assign pipeline_state = (g2a_valid_q == u_alloc.dir_op) &&
+      (g2a_valid_q2 == u_alloc.dec_op) &&
+      !(u_alloc.dir_op && u_alloc.dir_drain) && !(u_alloc.dec_op && u_alloc.dec_drain) &&
+      !(u_alloc.map_wb_valid && u_alloc.dec_op) &&
+      !(u_alloc.u_park_dir.row_reading && (u_alloc.dec_op || !current_valid || row_loaded)) &&
       (32'(u_alloc.sweep_index) <= SweepLen) &&
       (init_done == (32'(u_alloc.sweep_index) == SweepLen)) &&
-      (init_done || ((owner_valid == '0) && (u_alloc.u_free_list.hold_valid == '0) &&
-                     !u_alloc.decide && (32'(free_slots) == filled_slots)));
+      (init_done || ((owner_valid == '0) && (held_valid == '0) &&
+                     (u_alloc.u_free_list.hold_valid == '0) && !u_alloc.dir_op &&
+                     !u_alloc.dec_op && !u_alloc.dir_drain && !u_alloc.dec_drain &&
+                     !current_valid && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
+                     !u_alloc.map_wb_valid && (32'(free_slots) == filled_slots)));
+
+  assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.own.slot : ref_slot;
+  assign dir_ref = u_alloc.dir_op_q.target.slot[SlotBits-1:0];
+
+  logic [10:0] stage_terms;
+
+  // Map row, directory row and used count of the op in its decide cycle
+  assign stage_terms[0] =
+      !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
+      ((u_alloc.row.copy0 == map_copy[2*u_alloc.map_addr_q]) &&
+       (u_alloc.row.copy1 == map_copy[2*u_alloc.map_addr_q+1]));
+  assign stage_terms[1] =
+      !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) ||
+      (u_alloc.u_park_dir.row == dir_mem[decide_dir_slot]);
+  assign stage_terms[2] =
+      !((u_alloc.dec_op &&
+         (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK, OK_PREL})) ||
+        flight_entry_dec) || (u_alloc.usage == usage_row[decide_group]);
+
+  // The drainer's row as it is read
+  assign stage_terms[3] = !u_alloc.u_park_dir.row_reading ||
+      (u_alloc.u_park_dir.row == dir_mem[current.slot]);
+
+  // Replays and parking releases in flight
+  assign stage_terms[4] = !(u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_REPLAY)) ||
+      (owner_valid[dir_ref] && (owner_group(
+      dir_ref
+  ) == u_alloc.dir_op_q.group[GroupBits-1:0])) ||
+      (slot_gen[dir_ref] != u_alloc.dir_op_q.target.gen);
+  assign stage_terms[5] = !(u_alloc.is_replay && u_alloc.ref_gen_match_q) ||
+      (owner_valid[ref_slot] && (owner_group(
+      ref_slot
+  ) == decide_group));
+  assign stage_terms[6] = !(u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_PREL)) ||
+      (held_valid[dir_ref] && !held_open[dir_ref] &&
+       (held_group[dir_ref] == u_alloc.dir_op_q.group[GroupBits-1:0]));
+  assign stage_terms[7] = !u_alloc.is_prel || (held_valid[ref_slot] && !held_open[ref_slot] &&
+      (held_group[ref_slot] == decide_group));
+  assign stage_terms[8] = ((held_valid | ~held_open) == '1);
+
+  // Group of a drainer release in its directory cycle
+  assign stage_terms[9] = !flight_entry_dir || (current_valid && row_loaded &&
+      (u_alloc.dir_group[GroupBits-1:0] == current.group));
+
+  // Group state read by an op, still current in its directory cycle and, but
+  // for a command's own write, in its decide cycle
+  assign stage_terms[10] = (!u_alloc.dir_op ||
+      (u_alloc.dir_state == u_group_table.state_q[u_alloc.dir_group[GroupBits-1:0]])) &&
+      (!u_alloc.dec_op || (u_alloc.op_q.kind == OK_CMD) ||
+       (u_alloc.state_q == u_group_table.state_q[decide_group]));
+
+  assign stage_rows = &stage_terms;
 
 `ifdef FORMAL
 
@@ -491,16 +812,21 @@ module sbr_alloc_formal
       p_alloc_was_free : assert (!alloc || !owner_valid[head_slot]);
       p_slot_partition : assert (slot_partition);
       p_list_counts : assert (list_counts);
+      p_fifo_counts : assert (fifo_counts);
       p_conservation : assert (conservation);
       p_stale_release : assert (!stale_release_decide || stale_release_quiet);
       p_stale_release_output :
       assert (!stale_release_output || (!release_valid && !(a2t_valid && a2t.slot_valid)));
       p_used_matches : assert (used_matches);
       p_free_groups_empty : assert (free_groups_empty);
+      p_parked_ordered : assert (parked_ordered);
       p_used_no_underflow : assert (used_no_underflow);
       p_used_within_quota : assert (used_within_quota);
       p_alloc_active : assert (alloc_active);
+      p_replay_parked : assert (replay_parked);
+      p_prel_held : assert (prel_held);
       p_pipeline_state : assert (pipeline_state);
+      p_stage_rows : assert (stage_rows);
     end
   end
 
@@ -524,7 +850,12 @@ module sbr_alloc_formal
              (u_alloc.drop == DROP_NO_SLOT));
       c_abort_walk_owned : cover (u_alloc.walk_owned);
       c_flip_after_use :
-      cover (grp_wr_valid && (u_alloc.op_q.cmd.cmd == CO_FLIP) && (released_once != '0));
+      cover (grp_wr_valid && (u_alloc.dir_op_q.cmd.cmd == CO_FLIP) && (released_once != '0));
+      c_park : cover (u_alloc.park_take);
+      c_replay : cover (replay_take);
+      c_prel : cover (prel_exec);
+      c_drain_entry : cover (flight_entry_dec);
+      c_drain_chunk : cover (flight_chunk_dec);
     end
   end
 
@@ -548,6 +879,9 @@ module sbr_alloc_formal
   a_list_counts :
   assert property (@(posedge clk) disable iff (!rst_n) list_counts);
 
+  a_fifo_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_counts);
+
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) conservation);
 
@@ -561,6 +895,9 @@ module sbr_alloc_formal
   a_free_groups_empty :
   assert property (@(posedge clk) disable iff (!rst_n) free_groups_empty);
 
+  a_parked_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_ordered);
+
   a_used_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) used_no_underflow);
 
@@ -570,8 +907,17 @@ module sbr_alloc_formal
   a_alloc_active :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_active);
 
+  a_replay_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_parked);
+
+  a_prel_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prel_held);
+
   a_pipeline_state :
   assert property (@(posedge clk) disable iff (!rst_n) pipeline_state);
+
+  a_stage_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_rows);
 
 `endif
 

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 48
+cover: depth 56
 timeout 900
 
 [engines]
@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D SBR_SLOTS=8 -D SBR_GROUPS=16 -D SBR_MAX_CHILDREN=4 -D SBR_MAX_WINDOW=2 -D SBR_STREAM_BITS=512 sbr_pkg.sv sbr_ram_1p.sv sbr_ram_1r1w.sv sbr_free_list.sv sbr_group_table.sv sbr_slot_alloc.sv sbr_alloc_formal.sv --top sbr_alloc_formal
+read_slang -D SYNTHESIS -D FORMAL -D SBR_SLOTS=8 -D SBR_GROUPS=16 -D SBR_MAX_CHILDREN=4 -D SBR_MAX_WINDOW=2 -D SBR_STREAM_BITS=512 sbr_pkg.sv sbr_ram_1p.sv sbr_ram_1r1w.sv sbr_fifo_1r1w.sv sbr_free_list.sv sbr_park_dir.sv sbr_group_table.sv sbr_slot_alloc.sv sbr_alloc_formal.sv --top sbr_alloc_formal
 prep -top sbr_alloc_formal
 memory_map
 opt -fast
@@ -27,7 +27,9 @@ opt -fast
 ../rtl/sbr_pkg.sv
 ../rtl/sbr_ram_1p.sv
 ../rtl/sbr_ram_1r1w.sv
+../rtl/sbr_fifo_1r1w.sv
 ../rtl/sbr_free_list.sv
+../rtl/sbr_park_dir.sv
 ../rtl/sbr_group_table.sv
 ../rtl/sbr_slot_alloc.sv
 sbr_alloc_formal.sv

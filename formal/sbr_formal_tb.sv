@@ -31,6 +31,7 @@ module sbr_formal_tb
 
   logic g2a_request;
   g2a_t g2a_candidate;
+  logic gap_grant;
   logic a2t_request;
   a2t_t a2t_candidate;
   logic tick_step;
@@ -41,7 +42,8 @@ module sbr_formal_tb
       .clk          (clk),
       .rst_n        (rst_n),
       .g2a_request  (g2a_request),
-      .g2a_candidate(g2a_candidate)
+      .g2a_candidate(g2a_candidate),
+      .gap_grant    (gap_grant)
   );
 
   sbr_tracker_formal #(
@@ -68,6 +70,7 @@ module sbr_formal_tb
     cfg.children    = CHILDREN_W'($urandom_range(1, SBR_CFG.MAX_CHILDREN));
     cfg.window_log2 = WLOG_W'($urandom_range(0, PosBits));
     cfg.is_root     = 1'($urandom_range(0, 1));
+    cfg.child_order = ($urandom_range(0, 2) != 0);
     return cfg;
   endfunction
 
@@ -149,7 +152,35 @@ module sbr_formal_tb
       cand.op.hdr.child  = HDR_CHILD_W'($urandom_range(0, 32'(group_cfg[group].children) - 1));
       cand.op.hdr.result = ($urandom_range(0, 9) == 0);
       cand.op.hdr.opcode = RED_SUM;
-    end else if (pick < 85) begin
+      cand.op.hdr.dtype  = ($urandom_range(0, 7) == 0) ? DT_INT32 : DT_BF16;
+    end else if (pick < 72) begin
+      // Replay of an owned chunk, now and then with an old generation
+      cand.op.kind = OK_REPLAY;
+      slot = SlotBits'($urandom_range(0, SBR_CFG.SLOTS - 1));
+      cand.op.target.slot = SLOT_W'(slot);
+      cand.op.target.gen = u_alloc_harness.slot_gen[slot];
+      if (u_alloc_harness.owner_valid[slot]) begin
+        cand.op.group = GROUP_W'(u_alloc_harness.owner_addr[slot][PosBits+1+:GroupBits]);
+        cand.cfg0 = group_cfg[cand.op.group[GroupBits-1:0]];
+        cand.cfg1 = cand.cfg0;
+      end else begin
+        cand.op.target.gen = cand.op.target.gen - GEN_W'($urandom_range(1, 3));
+      end
+    end else if (pick < 80) begin
+      // Parking release of a slot held by a replay
+      cand.op.kind = OK_PREL;
+      slot = SlotBits'($urandom_range(0, SBR_CFG.SLOTS - 1));
+      for (int i = 0; i < SBR_CFG.SLOTS; i++) begin
+        if (u_alloc_harness.held_open[SlotBits'(i)]) begin
+          slot = SlotBits'(i);
+        end
+      end
+      cand.op.target.slot = SLOT_W'(slot);
+      cand.op.target.gen = u_alloc_harness.slot_gen[slot];
+      cand.op.group = GROUP_W'(u_alloc_harness.held_group[slot]);
+      cand.cfg0 = group_cfg[cand.op.group[GroupBits-1:0]];
+      cand.cfg1 = cand.cfg0;
+    end else if (pick < 88) begin
       cand.op.kind = OK_RELEASE;
       slot = SlotBits'($urandom_range(0, SBR_CFG.SLOTS - 1));
       cand.op.target.slot = SLOT_W'(slot);
@@ -165,11 +196,16 @@ module sbr_formal_tb
       if ($urandom_range(0, 4) == 0) begin
         cand.op.target.gen = GEN_W'($urandom());
       end
-    end else if (pick < 93) begin
+    end else if (pick < 94) begin
       cand.op.kind    = OK_CMD;
       cand.op.cmd.cmd = cmd_op_e'($urandom_range(0, 6));
       if ((state == GS_FREE) && ($urandom_range(0, 3) != 0)) begin
         cand.op.cmd.cmd = CO_CREATE;
+      end
+      // Parked slots keep a group busy for longer, so a quiet draining
+      // group is flipped at once
+      if ((state == GS_DRAINING) && (u_alloc_harness.group_used[group] == '0)) begin
+        cand.op.cmd.cmd = CO_FLIP;
       end
       cand.op.cmd.cfg   = random_cfg();
       cand.op.cmd.quota = QUOTA_W'($urandom_range(1, SBR_CFG.SLOTS));
@@ -178,7 +214,7 @@ module sbr_formal_tb
         cand.cfg0 = group_cfg[group];
         cand.cfg1 = group_cfg[group];
       end
-    end else if (pick < 97) begin
+    end else if (pick < 98) begin
       cand.op.kind     = OK_WALK;
       cand.op.cmd.walk = walk_e'(state != GS_ABORTING);
       cand.op.cmd.pos  = POS_W'($urandom_range(0, SBR_CFG.MAX_WINDOW - 1));
@@ -281,9 +317,25 @@ module sbr_formal_tb
   int unsigned tracker_release_count;
   int unsigned refused_count;
   int unsigned reset_count;
+  int unsigned park_count;
+  int unsigned replay_count;
+  int unsigned prel_count;
+  int unsigned drain_entry_count;
+  int unsigned drain_chunk_count;
+  int unsigned gap_count;
   logic [SBR_CFG.SLOTS-1:0] released_once;
 
   logic counting;
+  int unsigned gap_wait;
+
+  // Op issue grants a waiting gap within a few issue slots
+  always_ff @(posedge clk) begin
+    if (!rst_n || !u_alloc_harness.gap_valid || gap_grant) begin
+      gap_wait <= 0;
+    end else begin
+      gap_wait <= gap_wait + 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!counting) begin
@@ -301,6 +353,12 @@ module sbr_formal_tb
       stale_op_count <= 0;
       tracker_release_count <= 0;
       refused_count <= 0;
+      park_count <= 0;
+      replay_count <= 0;
+      prel_count <= 0;
+      drain_entry_count <= 0;
+      drain_chunk_count <= 0;
+      gap_count <= 0;
     end
     if (!rst_n) begin
       released_once <= '0;
@@ -310,6 +368,25 @@ module sbr_formal_tb
         if (released_once[u_alloc_harness.head_slot]) begin
           reuse_count <= reuse_count + 1;
         end
+      end
+      if (u_alloc_harness.u_alloc.park_take ||
+          (u_alloc_harness.alloc && u_alloc_harness.open_park)) begin
+        park_count <= park_count + 1;
+      end
+      if (u_alloc_harness.replay_take) begin
+        replay_count <= replay_count + 1;
+      end
+      if (u_alloc_harness.prel_exec) begin
+        prel_count <= prel_count + 1;
+      end
+      if (u_alloc_harness.flight_entry_dec) begin
+        drain_entry_count <= drain_entry_count + 1;
+      end
+      if (u_alloc_harness.flight_chunk_dec) begin
+        drain_chunk_count <= drain_chunk_count + 1;
+      end
+      if (u_alloc_harness.gap_valid && gap_grant) begin
+        gap_count <= gap_count + 1;
       end
       if (u_alloc_harness.release_exec) begin
         release_count <= release_count + 1;
@@ -385,6 +462,7 @@ module sbr_formal_tb
     rst_n = 1'b0;
     g2a_request = 1'b0;
     g2a_candidate = '0;
+    gap_grant = 1'b0;
     a2t_request = 1'b0;
     a2t_candidate = '0;
     tick_step = 1'b0;
@@ -403,6 +481,7 @@ module sbr_formal_tb
       end
       g2a_request   = ($urandom_range(0, 9) < 8);
       g2a_candidate = alloc_candidate();
+      gap_grant     = ($urandom_range(0, 3) == 0) || (gap_wait >= 8);
       a2t_request   = ($urandom_range(0, 9) < 8);
       a2t_candidate = tracker_candidate();
       tick_step     = ($urandom_range(0, 3) == 0);
@@ -424,6 +503,12 @@ module sbr_formal_tb
     report("stale ops", stale_op_count);
     report("tracker releases", tracker_release_count);
     report("contributions refused", refused_count);
+    report("parks and open-parks", park_count);
+    report("replays accepted", replay_count);
+    report("parking releases", prel_count);
+    report("entries drained", drain_entry_count);
+    report("chunks drained", drain_chunk_count);
+    report("gaps granted", gap_count);
     $finish;
   end
 
