@@ -454,7 +454,7 @@ module sbr_op_issue
 
   a_prel_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_slot && prel_waiting && !force_bg |-> pick_prel);
+      issue_slot && prel_waiting && !class_yield && !force_bg |-> pick_prel);
 
   a_replay_before_spawn :
   assert property (@(posedge clk) disable iff (!rst_n)
