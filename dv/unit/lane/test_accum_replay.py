@@ -147,20 +147,20 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2):
             ctrl = dut.u_accum.u_ctrl
             raise AssertionError(
                 f"traffic never drained: {len(pending)} decisions, {len(rows)} rows left, "
-                f"{replay_out} replays out, current valid {ctrl.cur_valid.value} replay "
-                f"{ctrl.cur.value.to_unsigned() >> 0 & 0}, row {ctrl.cur_row.value}, "
+                f"{replay_out} replays out, current valid {ctrl.cur_valid.value}, "
+                f"row {ctrl.cur_row.value}, "
                 f"offset {dut.rep_offset_held.value}, bound {ctrl.bound_valid.value}")
     return ends, pends, retired
 
 
 async def read_row(dut, slot, row):
     """Reads one row on the spare bank the builder would use, at offset A."""
+    # The phase flop has settled by the falling edge, and a read driven there
+    # is sampled at the next rising edge in this phase. Each try is one cycle,
+    # so every phase is seen.
     while True:
         await FallingEdge(dut.clk)
-        await ReadOnly()
-        phase = dut.phase.value.to_unsigned()
-        await FallingEdge(dut.clk)
-        if row % 4 == (phase + 1 + OFFSET_A) % 4:
+        if row % 4 == (dut.phase.value.to_unsigned() + OFFSET_A) % 4:
             break
     dut.res_rd_valid.value = 1
     dut.res_rd_slot.value = slot
@@ -241,21 +241,25 @@ async def replays_with_builder_holding_offsets(dut):
     await start(dut)
     rng = random.Random(SEED + 2)
 
+    builder_held = set()
+    reader_held = set()
+
     async def builder():
         while True:
             await FallingEdge(dut.clk)
-            await ReadOnly()
             phase = dut.phase.value.to_unsigned()
             held = dut.rep_offset_held.value.to_unsigned()
-            await FallingEdge(dut.clk)
             current = dut.bld_offset_held.value.to_unsigned()
+            builder_held.add(current)
+            reader_held.add(held)
             if current and rng.random() < 0.05:
                 dut.bld_offset_held.value = 0
             elif not current and rng.random() < 0.1:
-                # starts as the builder does, B at phase 0 and A at phase 1
-                if phase == 0 and not held & 2:
+                # The builder's mask leaves a flop, so a start on B at phase 0
+                # shows from phase 1 and a start on A at phase 1 from phase 2
+                if phase == 1 and not held & 2:
                     dut.bld_offset_held.value = 2
-                elif phase == 1 and not held & 1:
+                elif phase == 2 and not held & 1:
                     dut.bld_offset_held.value = 1
 
     task = cocotb.start_soon(builder())
@@ -266,6 +270,8 @@ async def replays_with_builder_holding_offsets(dut):
     ends, pends, _retired = await run_traffic(dut, rng, decisions, pause=0.1)
     task.cancel()
     assert len(ends) == len(chunks) and pends == [chunk.slot for chunk in chunks]
+    assert {1, 2} <= builder_held, f"builder held only {sorted(builder_held)}"
+    assert {1, 2} <= reader_held, f"reader held only {sorted(reader_held)}"
     await check_chunks(dut, chunks)
 
 
