@@ -53,6 +53,7 @@ module sbr_accum
 
     // Result read offsets held by the replay reader and the builder
     output logic [1:0] rep_offset_held,
+    output logic       rep_offset_want,
     input  logic [1:0] bld_offset_held,
 
     // Replay ends to op issue
@@ -121,6 +122,7 @@ module sbr_accum
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held),
       .rend_valid     (rend_valid),
       .rend_ready     (rend_ready),

@@ -42,6 +42,7 @@ module sbr_accum_ctrl
     output logic            rep_rd_valid,
     output buf_addr_t       rep_rd_addr,
     output logic      [1:0] rep_offset_held,
+    output logic            rep_offset_want,
     input  logic      [1:0] bld_offset_held,
 
     // Replay ends
@@ -469,6 +470,7 @@ module sbr_accum_ctrl
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held)
   );
 

@@ -39,6 +39,7 @@ module sbr_replay_read
 
     // Result read offsets
     output logic [1:0] rep_offset_held,
+    output logic       rep_offset_want,
     input  logic [1:0] bld_offset_held
 );
 
@@ -52,6 +53,12 @@ module sbr_replay_read
   localparam int Ahead = 3;
   localparam logic [1:0] HeldA = 2'b01;
   localparam logic [1:0] HeldB = 2'b10;
+
+  // Longest run of the want flag. The builder holds one offset at a time, so
+  // A is free at phase 2 while it reads on B. It starts nothing on B once a
+  // phase 3 shows the flag, so after it moves to A, B is free at the next
+  // phase 1. The bound does not depend on the packet length.
+  localparam int OffsetWaitMax = 6;
 
   typedef struct packed {
     logic              valid;
@@ -73,6 +80,8 @@ module sbr_replay_read
   logic         fetch_busy;
   logic         want_offset;
   logic   [1:0] held_q;
+  logic   [1:0] held_next;
+  logic         want_q;
   logic         late;
   logic   [1:0] lead;
   fetch_t       fetch       [Ahead];
@@ -86,21 +95,33 @@ module sbr_replay_read
   assign fetch_busy = fetch[0].valid || fetch[1].valid || fetch[2].valid || read_q.valid;
   assign want_offset = cur_open || head_open || fetch_busy;
 
+  always_comb begin
+    held_next = held_q;
+    if (held_q == '0) begin
+      if (want_offset && phase == 2'd2 && !bld_offset_held[0]) begin
+        held_next = HeldA;
+      end else if (want_offset && phase == 2'd1 && !bld_offset_held[1]) begin
+        held_next = HeldB;
+      end
+    end else if (!want_offset) begin
+      held_next = '0;
+    end
+  end
+
+  // The want flag stops the builder's starts on B, so a builder that
+  // alternates offsets back to back cannot keep a replay waiting
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-    end else if (held_q == '0) begin
-      if (want_offset && phase == 2'd2 && !bld_offset_held[0]) begin
-        held_q <= HeldA;
-      end else if (want_offset && phase == 2'd1 && !bld_offset_held[1]) begin
-        held_q <= HeldB;
-      end
-    end else if (!want_offset) begin
-      held_q <= '0;
+      want_q <= 1'b0;
+    end else begin
+      held_q <= held_next;
+      want_q <= want_offset && (held_next == '0);
     end
   end
 
   assign rep_offset_held = held_q;
+  assign rep_offset_want = want_q;
   assign late = held_q[1];
   assign lead = late ? 2'd3 : 2'd2;
 
@@ -237,8 +258,20 @@ module sbr_replay_read
 
 `ifndef SYNTHESIS
   logic [1:0] read_offset;
+  logic [3:0] wait_cycles;
 
   assign read_offset = rep_rd_addr.row[1:0] - phase;
+
+  // Cycles the want flag has been up before this one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_cycles <= '0;
+    end else if (!want_q) begin
+      wait_cycles <= '0;
+    end else if (wait_cycles != '1) begin
+      wait_cycles <= wait_cycles + 1'b1;
+    end
+  end
 
   /* verilator lint_off SYNCASYNCNET */
   a_offset_one_hot :
@@ -270,6 +303,12 @@ module sbr_replay_read
 
   a_fetch_late_matches :
   assert property (@(posedge clk) disable iff (!rst_n) fetch[0].valid |-> fetch[0].late == late);
+
+  a_want_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) want_q |-> held_q == '0);
+
+  a_offset_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) want_q |-> 32'(wait_cycles) < OffsetWaitMax);
 
   a_chain_rows_known :
   assert property (@(posedge clk) disable iff (!rst_n) insert |-> !$isunknown(

@@ -23,6 +23,7 @@ module sbr_result_builder
 
     // Result read offsets held by the replay reader and by this builder
     input  logic [1:0] rep_offset_held,
+    input  logic       rep_offset_want,
     output logic [1:0] bld_offset_held,
 
     // Releases, decisions, completed results and copy requests
@@ -227,6 +228,7 @@ module sbr_result_builder
       .phase          (phase),
       .slot_gen       (slot_gen),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held),
       .release_valid  (release_valid),
       .release_slot   (release_slot),

@@ -16,6 +16,7 @@ module sbr_result_start
 
     // Result read offsets
     input  logic [1:0] rep_offset_held,
+    input  logic       rep_offset_want,
     output logic [1:0] bld_offset_held,
 
     // Releases, for the held copy check only
@@ -85,6 +86,8 @@ module sbr_result_start
   // The replay reader raises its hold of offset A after phase 2 and of B
   // after phase 1, so a hold seen a cycle before the start is still seen at
   // the start. A hold that ends in that cycle costs the offset one turn.
+  // While a replay waits for an offset, packets start on A only. B then
+  // falls free for the replay's claim at phase 1 within one packet.
   logic start_a;
   logic start_b;
   logic start_cycle;
@@ -95,7 +98,7 @@ module sbr_result_start
       start_b <= (StartPhaseB == 2'd0);
     end else begin
       start_a <= (phase == StartPhaseA - 1'b1) && !rep_offset_held[OffsetA];
-      start_b <= (phase == StartPhaseB - 1'b1) && !rep_offset_held[OffsetB];
+      start_b <= (phase == StartPhaseB - 1'b1) && !rep_offset_held[OffsetB] && !rep_offset_want;
     end
   end
 
@@ -219,6 +222,9 @@ module sbr_result_start
 
   a_start_free_b :
   assert property (@(posedge clk) disable iff (!rst_n) start_b |-> !rep_offset_held[OffsetB]);
+
+  a_start_b_not_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) start_b |-> !$past(rep_offset_want));
 
   a_offset_one :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(bld_offset_held) <= 1);

@@ -218,6 +218,7 @@ module sbr_top
   logic         [      Lanes-1:0] rep_rd_sbe;
   logic         [      Lanes-1:0] rep_rd_ded;
   logic         [            1:0] rep_offset_held;
+  logic                           rep_offset_want;
   logic         [            1:0] bld_offset_held;
   err_inject_t                    err_inject;
   logic                           err_inject_used;
@@ -602,6 +603,7 @@ module sbr_top
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held)
   );
 
@@ -692,6 +694,7 @@ module sbr_top
       .evt_valid      (evt_valid[EvBuilder]),
       .evt            (evt[EvBuilder]),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held)
   );
 

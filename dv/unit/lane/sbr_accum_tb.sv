@@ -12,15 +12,15 @@ module sbr_accum_tb
     output logic [1:0] phase,
 
     // Decisions
-    input logic                   dec_valid,
-    input logic                   dec_accept,
-    input logic                   dec_overwrite,
-    input logic                   dec_complete,
-    input logic                   dec_replay,
-    input logic [     SLOT_W-1:0] dec_slot,
-    input logic [      ROW_W-1:0] dec_last_row,
-    input logic [     SLOT_W-1:0] dec_park_slot,
-    input logic [    GROUP_W-1:0] dec_group,
+    input logic                      dec_valid,
+    input logic                      dec_accept,
+    input logic                      dec_overwrite,
+    input logic                      dec_complete,
+    input logic                      dec_replay,
+    input logic [        SLOT_W-1:0] dec_slot,
+    input logic [         ROW_W-1:0] dec_last_row,
+    input logic [        SLOT_W-1:0] dec_park_slot,
+    input logic [       GROUP_W-1:0] dec_group,
     input logic [$bits(dtype_e)-1:0] dec_dtype,
 
     // Payload rows
@@ -30,23 +30,24 @@ module sbr_accum_tb
     input  logic                       row_last,
 
     // Result reads and the builder's offsets
-    input  logic                                      res_rd_valid,
-    input  logic      [               SLOT_W-1:0]     res_rd_slot,
-    input  logic      [                ROW_W-1:0]     res_rd_row,
-    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] res_rd_data,
-    input  logic      [                        1:0]   bld_offset_held,
-    output logic      [                        1:0]   rep_offset_held,
+    input  logic                                 res_rd_valid,
+    input  logic [                   SLOT_W-1:0] res_rd_slot,
+    input  logic [                    ROW_W-1:0] res_rd_row,
+    output logic [CFG.STREAM_BITS/16*WORD_W-1:0] res_rd_data,
+    input  logic [                          1:0] bld_offset_held,
+    output logic [                          1:0] rep_offset_held,
+    output logic                                 rep_offset_want,
 
     // Outcomes
-    output logic               rend_valid,
-    input  logic               rend_ready,
-    output logic               rend_park_valid,
-    output logic [SLOT_W-1:0]  rend_slot,
-    output logic               pend_valid,
-    output logic [SLOT_W-1:0]  pend_slot,
-    output logic               poison_valid,
-    output logic               rep_rd_valid,
-    output logic               packet_retire
+    output logic              rend_valid,
+    input  logic              rend_ready,
+    output logic              rend_park_valid,
+    output logic [SLOT_W-1:0] rend_slot,
+    output logic              pend_valid,
+    output logic [SLOT_W-1:0] pend_slot,
+    output logic              poison_valid,
+    output logic              rep_rd_valid,
+    output logic              packet_retire
 );
 
   // Held in reset until the bench first drives it low, so no assertion sees
@@ -64,13 +65,13 @@ module sbr_accum_tb
 
   assign core_rst_n = rst_n && reset_seen;
 
-  decision_t   dec;
-  replay_end_t rend;
-  pending_t    pend;
-  slot_ref_t   poison_ref;
-  logic        evt_valid;
-  cnt_evt_t    evt;
-  logic [GEN_W-1:0] slot_gen[CFG.SLOTS];
+  decision_t               dec;
+  replay_end_t             rend;
+  pending_t                pend;
+  slot_ref_t               poison_ref;
+  logic                    evt_valid;
+  cnt_evt_t                evt;
+  logic        [GEN_W-1:0] slot_gen   [CFG.SLOTS];
 
   always_comb begin
     dec            = '0;
@@ -146,6 +147,7 @@ module sbr_accum_tb
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),
       .rep_offset_held(rep_offset_held),
+      .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held),
       .rend_valid     (rend_valid),
       .rend_ready     (rend_ready),

@@ -21,6 +21,7 @@ TYPE_BF16 = 1
 SEED = 0x51A7
 READ_LATENCY = 3
 OFFSET_A, OFFSET_B = 2, 3
+OFFSET_WAIT_MAX = 6
 
 # ----------------------------------------------------------------------------
 # Reference
@@ -250,6 +251,7 @@ async def replays_with_builder_holding_offsets(dut):
             phase = dut.phase.value.to_unsigned()
             held = dut.rep_offset_held.value.to_unsigned()
             current = dut.bld_offset_held.value.to_unsigned()
+            want = dut.rep_offset_want.value == 1
             builder_held.add(current)
             reader_held.add(held)
             if current and rng.random() < 0.05:
@@ -257,7 +259,7 @@ async def replays_with_builder_holding_offsets(dut):
             elif not current and rng.random() < 0.1:
                 # The builder's mask leaves a flop, so a start on B at phase 0
                 # shows from phase 1 and a start on A at phase 1 from phase 2
-                if phase == 1 and not held & 2:
+                if phase == 1 and not held & 2 and not want:
                     dut.bld_offset_held.value = 2
                 elif phase == 2 and not held & 1:
                     dut.bld_offset_held.value = 1
@@ -272,6 +274,55 @@ async def replays_with_builder_holding_offsets(dut):
     assert len(ends) == len(chunks) and pends == [chunk.slot for chunk in chunks]
     assert {1, 2} <= builder_held, f"builder held only {sorted(builder_held)}"
     assert {1, 2} <= reader_held, f"reader held only {sorted(reader_held)}"
+    await check_chunks(dut, chunks)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def replays_with_builder_back_to_back(dut):
+    """The builder alternates offsets back to back, holding B over every phase 1 and A over
+    every phase 2, which would shut the reader out if B kept starting while it waits."""
+    await start(dut)
+    rng = random.Random(SEED + 3)
+    starts = {1: 0, 2: 0}
+    waits = []
+
+    async def builder():
+        current, left, wait = 0, 0, 0
+        while True:
+            await FallingEdge(dut.clk)
+            phase = dut.phase.value.to_unsigned()
+            held = dut.rep_offset_held.value.to_unsigned()
+            want = dut.rep_offset_want.value == 1
+            wait = wait + 1 if want else 0
+            waits.append(wait)
+            if current:
+                left -= 1
+                if left == 0:
+                    current = 0
+            # B packets span 4k + 1 cycles and A packets 4k + 3, so each ends
+            # in the cycle where the other offset's start shows
+            if not current and phase == 1 and not held & 2 and not want:
+                current, left = 2, 4 * rng.randint(1, 4) + 1
+                starts[2] += 1
+            elif not current and phase == 2 and not held & 1:
+                current, left = 1, 4 * rng.randint(0, 4) + 3
+                starts[1] += 1
+            dut.bld_offset_held.value = current
+
+    task = cocotb.start_soon(builder())
+    chunks = make_chunks(rng, 24)
+    decisions = []
+    for chunk in chunks:
+        decisions += decisions_of(chunk, park_first=True)
+    ends, pends, _retired = await run_traffic(dut, rng, decisions, pause=0.1)
+    task.cancel()
+    assert len(ends) == len(chunks) and pends == [chunk.slot for chunk in chunks]
+    assert starts[1] and starts[2], f"builder starts {starts}"
+    assert max(waits) > 0, "the reader never waited for an offset"
+    assert max(waits) <= OFFSET_WAIT_MAX, f"reader waited {max(waits)} cycles for an offset"
+    dut._log.info("builder starts %s, longest offset wait %d cycles", starts, max(waits))
+    await FallingEdge(dut.clk)
+    dut.bld_offset_held.value = 0
     await check_chunks(dut, chunks)
 
 
@@ -311,4 +362,4 @@ def test_accum_replay():
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+17"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 3 and failed == 0
+    assert total == 4 and failed == 0
