@@ -1671,6 +1671,9 @@ and holds at most one at a time. Each side sees the other's hold in the cycle
 after it is taken, and the claim phases of one offset are one cycle apart, so
 two claims never meet. With one offset held by the replay reader, a result
 read waits at most 4 cycles for the start phase of the other, instead of 2.
+While a replay waits for an offset, the builder starts packets only on
+offset A, so offset B falls free and the replay takes an offset within 6
+cycles, however the builder's packets follow each other.
 
 19.5  Counters and Status
 -------------------------
@@ -1751,20 +1754,22 @@ replays.
 starts and *C* the number of its chunks that have any. The parked slots are
 released by a drainer that reads each such chunk's row of parking entries
 once and then releases one entry per cycle, in cycles that ops leave free,
-which is at least one cycle in two. A replay of the group that stage A has
+which is at least one cycle in two. The row read needs a cycle with no op in
+stage A, so the drainer asks op issue for an empty issue slot, which it gets
+at the background share within 16 cycles. A replay of the group that stage A has
 accepted before its chunk's release still ends in the datapath behind the
 other decisions waiting there, and its parking release then crosses the
 pipeline. The abort completes within
 
 ::
 
-    28 x MAX_WINDOW + 44 + 2 x (P + C) + R
+    28 x MAX_WINDOW + 44 + 2 x P + 18 x C + R
 
 cycles, counted as in section 12.5, where ``R = DEC_QUEUE_DEPTH x (ROWS + 1)
 + I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 36
 (32 packet entries and the 4 replay entries), so the bound is
-``492 + 2 x (P + C)`` cycles without a replay in flight and
-``828 + 2 x (P + C)`` with one, at the default build. Every parked entry of
+``492 + 2 x P + 18 x C`` cycles without a replay in flight and
+``828 + 2 x P + 18 x C`` with one, at the default build. Every parked entry of
 another group's chunk that is released ahead of the group's own adds 2
 cycles. The replay term holds while the sources send each packet without
 pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of

@@ -28,6 +28,8 @@ PARENT_PORT = 0x72
 TICK = 256
 DEC_QUEUE_DEPTH = 36
 REPLAY_ISSUE = 12
+# cycles of the abort bound for each chunk with parked entries: its gap and row read
+DRAIN_CHUNK = 18
 
 # element type, code type and canonical NaN code of each floating-point format
 NUMPY_TYPES = {
@@ -457,7 +459,7 @@ class AbortWithParks(OrderTest):
             raise TestFailure(f"g1 used {used} with four chunks parked, expected "
                               f"{4 * children}")
         walk = 28 * self.config.max_window + 44
-        bound = walk + 2 * (4 * (children - 1) + 4)
+        bound = walk + 2 * 4 * (children - 1) + DRAIN_CHUNK * 4
         took = await self.timed_abort(1)
         self.report("abort with parks, cycles", took)
         self.report("abort with parks, bound", bound)
@@ -468,7 +470,7 @@ class AbortWithParks(OrderTest):
         for seq in range(8):
             self.send(2, seq, 0, payloads[0])
         await self.drained(70)
-        bound = (walk + 2 * (8 * (children - 1) + 8)
+        bound = (walk + 2 * 8 * (children - 1) + DRAIN_CHUNK * 8
                  + DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE)
         took = await self.timed_abort(2, wait=0)
         self.report("replays run of 8 x (n - 1)", await self.csr.read32(regs.REPLAYS))

@@ -23,6 +23,8 @@ TICK = 256
 # a replay waiting to its own decision
 DEC_QUEUE_DEPTH = 36
 REPLAY_ISSUE = 12
+# cycles of the abort bound for each chunk with parked entries: its gap and row read
+DRAIN_CHUNK = 18
 
 
 # ----------------------------------------------------------------------------
@@ -1185,7 +1187,7 @@ class ChildOrderReview(ReviewTest):
     def parked_abort_bound(self, parked, chunks, replay, others=0):
         """Abort bound with P parked entries in C chunks, a replay of the group in flight
         or not, and the parked entries of other groups released ahead of its own."""
-        bound = self.abort_bound() + 2 * (parked + chunks + others)
+        bound = self.abort_bound() + 2 * (parked + others) + DRAIN_CHUNK * chunks
         if replay:
             bound += DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE
         return bound
