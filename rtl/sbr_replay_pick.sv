@@ -322,6 +322,13 @@ module sbr_replay_pick
       replay_req
   ));
 
+  // Only a release withdraws an offer that op issue has not taken
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_live && !replay_ready |=> hold_valid && $stable(
+      hold_slot
+  ));
+
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {launch, tree_valid, fetch_valid, loaded_valid, hold_valid}
