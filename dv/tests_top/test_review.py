@@ -1454,6 +1454,34 @@ class ReplaysCutShort(ChildOrderReview):
             if not low - low_before <= done <= high - high_before:
                 self.defer(f"{label}: {done} replays, model {low - low_before}.."
                            f"{high - high_before}")
+        return done
+
+    async def open_spaced(self, group, seqs, children, log2):
+        """Parks of every child but 0 and the last, the chunks opened one fold run apart.
+
+        A fold of child 0 takes the datapath for its own rows and those of its replays,
+        and s_axis waits meanwhile. The chunks are opened that far apart, so each child 0
+        can be sent the same few cycles ahead of its own chunk's earliest expiry.
+        """
+        cfg = self.config
+        rows = cfg.rows + 1
+        gap = children * rows
+        span = len(seqs) * gap + len(seqs) * (children - 3) * rows
+        self.acc = -(-span // TICK) + 2
+        self.lead = 2 * rows
+        await self.create_ordered(group, window_log2=log2, quota=len(seqs) * children,
+                                  acc_timeout=self.acc)
+        await self.drained(0)
+        opened = {}
+        for seq in seqs:
+            opened[seq] = cycle_now()
+            self.contribute(group, seq, children - 2)
+            await self.until(opened[seq] + gap)
+        for child in reversed(range(1, children - 2)):
+            for seq in seqs:
+                self.contribute(group, seq, child)
+        await self.drained(0)
+        return opened
 
     async def body(self):
         cfg = self.config
@@ -1487,23 +1515,19 @@ class ReplaysCutShort(ChildOrderReview):
 
         # expiry: the last child never comes, the replays run into the deadlines
         group = 2
-        span = chunks * (children - 1) * (cfg.rows + 1)
-        acc = -(-span // TICK) + 2
-        await self.create_ordered(group, window_log2=log2, quota=chunks * children,
-                                  acc_timeout=acc)
-        await self.drained(0)
-        start = cycle_now()
-        parks += await self.park_chunks(group, seqs, children, missing=(children - 1,))
-        await self.drained(0)
-        burst = chunks * (cfg.rows + 1)
-        await self.until(start + (acc - 1) * TICK - burst - 64)
+        opened = await self.open_spaced(group, seqs, children, log2)
         for seq in seqs:
+            await self.until(opened[seq] + (self.acc - 1) * TICK - self.lead)
             self.contribute(group, seq, 0)
-        await self.until(start + span + acc * TICK + cfg.slots + 64 + 400)
+        await self.until(opened[seqs[-1]] + self.acc * TICK + cfg.slots + 64 + 400)
         await self.settle()
         self.check_aborted(group, seqs, regs.NT_TIMEOUT)
         await self.expect_free(cfg.slots, "after the expired chunks")
-        await self.phase_replays("expiry", chunks * (children - 2), modelled=False)
+        before = await self.phase_replays("expiry", chunks * (children - 2), modelled=False)
+        if not 0 < before < chunks * (children - 2):
+            self.defer(f"expiry: {before} of {chunks * (children - 2)} replays ran before "
+                       "the expiries, so none was cut short or none ran")
+        parks += chunks * (children - 2)
 
         # abort: pushed once every child 0 is in
         group = 3
