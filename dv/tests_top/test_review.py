@@ -22,6 +22,7 @@ TICK = 256
 # decision-queue entries (packets and replays), and cycles from the decision that leaves
 # a replay waiting to its own decision
 DEC_QUEUE_DEPTH = 36
+REPLAY_CREDITS = 4
 REPLAY_ISSUE = 12
 # cycles of the abort bound for each chunk with parked entries: its gap and row read
 DRAIN_CHUNK = 18
@@ -1524,7 +1525,11 @@ class ReplaysCutShort(ChildOrderReview):
         self.check_aborted(group, seqs, regs.NT_TIMEOUT)
         await self.expect_free(cfg.slots, "after the expired chunks")
         before = await self.phase_replays("expiry", chunks * (children - 2), modelled=False)
-        if not 0 < before < chunks * (children - 2):
+        # Where a chunk's replays all fit in the replay credits (the small build), none is
+        # left waiting when its chunk expires, so the share is only reported there
+        # (README known issues)
+        cut_short_possible = children - 2 > REPLAY_CREDITS
+        if cut_short_possible and not 0 < before < chunks * (children - 2):
             self.defer(f"expiry: {before} of {chunks * (children - 2)} replays ran before "
                        "the expiries, so none was cut short or none ran")
         parks += chunks * (children - 2)
