@@ -20,7 +20,8 @@ from test_top import BUILD, MODULES  # noqa: E402
 TARGET = 90.0
 WAIVERS = COVER / "waivers.tsv"
 POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
-SUMMARY = re.compile(r"^\s*(?P<kind>line|branch)\s*:\s*[\d.]+% \((?P<hit>\d+)/(?P<total>\d+)\)$")
+# Counts are padded to the width of the widest
+SUMMARY = re.compile(r"^\s*(?P<kind>line|branch)\s*:\s*[\d.]+% \(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)$")
 # A label may stand on its own line above its property, as the formatter leaves it
 LABEL = re.compile(r"^\s*(?P<name>c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 PREPROCESSOR_OPEN = re.compile(r"^\s*`if(n)?def\b")

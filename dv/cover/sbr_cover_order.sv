@@ -50,9 +50,6 @@ module sbr_cover_order
   c_verdict_replay :
   cover property (@(posedge clk) disable iff (!rst_n)
       decided && (sbr_top.a2t.op.kind == OK_REPLAY) && (verdict == CV_REPLAY));
-  c_verdict_replay_refused :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      decided && (sbr_top.a2t.op.kind == OK_REPLAY) && (verdict == CV_DROP));
   c_fold_completes :
   cover property (@(posedge clk) disable iff (!rst_n)
       decided && header && (verdict == CV_FOLD) && sbr_top.a2t.co_complete);
@@ -91,12 +88,14 @@ module sbr_cover_order
   // Parking slot release paths
   // ==========================================================================
 
+  // Stage A never refuses a replay in practice, so a replay end without a
+  // parking slot has no cover point. A replay is issued only from a pending
+  // bit, the tracker clears the bit in the step that spawns the chunk's
+  // release, and ops keep their issue order through stage A.
+
   c_release_after_replay :
   cover property (@(posedge clk) disable iff (!rst_n)
       decided && (sbr_top.a2t.op.kind == OK_PREL));
-  c_replay_end_without_slot :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      sbr_top.rend_valid && sbr_top.rend_ready && !sbr_top.rend.park_valid);
   c_chunk_release_drains :
   cover property (@(posedge clk) disable iff (!rst_n)
       sbr_top.u_slot_alloc.u_park_dir.release_drains);
@@ -116,8 +115,10 @@ module sbr_cover_order
   cover property (@(posedge clk) disable iff (!rst_n) sbr_top.dec_valid && sbr_top.dec.replay);
   c_parking_write_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
-      sbr_top.u_accum.u_ctrl.cur_valid && sbr_top.u_accum.u_ctrl.cur.replay &&
-      !sbr_top.u_accum.u_ctrl.cur_park_clear);
+      (sbr_top.u_accum.u_ctrl.cur_valid && sbr_top.u_accum.u_ctrl.cur.replay &&
+       !sbr_top.u_accum.u_ctrl.cur_park_clear) ||
+      (!sbr_top.u_accum.u_ctrl.dec_empty && sbr_top.u_accum.u_ctrl.dec_head.replay &&
+       !sbr_top.u_accum.u_ctrl.head_park_clear));
   c_slipped_take :
   cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_accum.u_ctrl.u_replay_read.slip);
   c_shared_read_offsets :

@@ -5,7 +5,8 @@ AI training cluster. It takes one AXI4-Stream of gradient packets, reduces one
 chunk from every child of a reduction group (sum, min or max over FP32, BF16,
 FP16, FP8 E4M3, FP8 E5M2 or INT32) in a 2 MiB SECDED-protected buffer, and sends the result up to
 a parent engine or down to the group's multicast group. Groups are created,
-modified, retired and aborted by commands while other groups run.
+modified, retired and aborted by commands while other groups run, and a group
+can sum its floating-point chunks in child order whatever the arrival order.
 
 The block is synthesizable SystemVerilog with a cocotb 2.1 and pyuvm
 testbench. Its behaviour at the ports and registers is specified in
@@ -21,7 +22,7 @@ revision of its row. Every check of the release passes but one layout check:
 the aggregation buffer laid out alone misses hold at BC by 30.0 ps (revision
 e1dce0e) against the port budget of `syn/constraints.sdc` (known issues).
 Features added after 1.0 give their figures with their own revisions, in
-their own sections (FP8 inputs).
+their own sections (FP8 inputs, child-order mode).
 
 ## Block diagram
 
@@ -56,6 +57,9 @@ their own sections (FP8 inputs).
   and RNE narrowing.
 - FP8 inputs in the OCP E4M3 and E5M2 formats, accumulated in FP32 and
   narrowed back with round to nearest even and no saturation (FP8 inputs).
+- Child-order mode: floating-point sums folded in child order whatever the
+  arrival order, with out-of-order contributions parked in the shared slot
+  pool and replayed (child-order mode).
 - A read-modify-write accumulator on a 4-phase bank schedule with a
   seven-cycle loop and forwarding, so beats of two children to one slot in
   consecutive cycles never stall.
@@ -86,13 +90,13 @@ in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
 
 | Build | Slots | Groups | Children | Bits | Top-level tests |
 |---|---|---|---|---|---|
-| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_fp8`, `test_traffic`, `test_review_latency`, `test_header_lag` |
+| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_fp8`, `test_child_order`, the child-order cases of `test_review`, `test_traffic`, `test_review_latency`, `test_header_lag` |
 | `small` | 64 | 16 | 4 | 512 | every module except the three performance modules |
 | `sparse` | 64 | 1024 | 32 | 512 | common set |
 | `dense` | 1024 | 16 | 64 | 1024 | common set |
 | `layout` | 128 | 128 | 64 | 1024 | common set |
 | `middle` | 256 | 64 | 16 | 1024 | common set, corner cases |
-| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency, and the FP8 figures of `test_traffic` FullRateFp8 |
+| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency and ReplayRunLatency, the FP8 figures of `test_traffic` FullRateFp8, and the child-order figures of `test_traffic` ChildOrderRate, ReverseOrderRate and RandomOrderRate |
 
 The common set carries every operation and data type at a root and an inner
 node, the four group commands, loss with retransmissions and copies, timeouts
@@ -328,4 +332,4 @@ review or a feature not built, with its reason.
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | FP8 layouts not run | `sbr_cmd_engine` and `sbr_reliability` were not laid out on the FP8 revision. Their RTL files are unchanged, but the wider data type field of `sbr_pkg` gives them new RTLIL (`syn/same_rtl.sh` against the release). Their layouts took 143 and 95 minutes and up to 20.4 GB on the release RTL, which did not fit beside the FP8 units' layouts, synthesis and CI on this machine. Their rows stand on the release RTL. |
-| Later work | The reproducible child-order mode, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
+| Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
