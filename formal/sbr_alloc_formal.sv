@@ -476,7 +476,18 @@ module sbr_alloc_formal
   logic       g2a_valid_q2;
   logic [2:0] gap_taken;
 
-  assign g2a_valid = g2a_request && op_legal && group_in_range && children_legal &&
+  // Normal-mode proof: neither configuration copy has the child-order bit,
+  // and op issue sends no replay or parking release
+  logic       mode_legal;
+
+`ifdef SBR_FORMAL_NORMAL
+  assign mode_legal = !g2a_candidate.cfg0.child_order && !g2a_candidate.cfg1.child_order &&
+      !(candidate.kind inside {OK_REPLAY, OK_PREL});
+`else
+  assign mode_legal = 1'b1;
+`endif
+
+  assign g2a_valid = g2a_request && op_legal && mode_legal && group_in_range && children_legal &&
       !g2a_valid_q && init_done && !gap_taken[1] && !gap_taken[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -713,7 +724,7 @@ module sbr_alloc_formal
       CFG.SLOTS;
 
   assign pipeline_state = (g2a_valid_q == u_alloc.dir_op) &&
-      (g2a_valid_q2 == u_alloc.dec_op) &&
+      (g2a_valid_q2 == u_alloc.dec_op) && !(u_alloc.dir_op && u_alloc.dec_op) &&
       !(u_alloc.dir_op && u_alloc.dir_drain) && !(u_alloc.dec_op && u_alloc.dec_drain) &&
       !(u_alloc.map_wb_valid && u_alloc.dec_op) &&
       !(u_alloc.u_park_dir.row_reading && (u_alloc.dec_op || !current_valid || row_loaded)) &&
@@ -728,7 +739,7 @@ module sbr_alloc_formal
   assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.own.slot : ref_slot;
   assign dir_ref = u_alloc.dir_op_q.target.slot[SlotBits-1:0];
 
-  logic [10:0] stage_terms;
+  logic [13:0] stage_terms;
 
   // Map row, directory row and used count of the op in its decide cycle
   assign stage_terms[0] =
@@ -775,7 +786,58 @@ module sbr_alloc_formal
       (!u_alloc.dec_op || (u_alloc.op_q.kind == OK_CMD) ||
        (u_alloc.state_q == u_group_table.state_q[decide_group]));
 
+  // Group of an op as registered with it in each stage
+  assign stage_terms[11] = (!u_alloc.dir_op ||
+      ((u_alloc.dir_group == u_alloc.dir_op_q.group) &&
+       (u_alloc.dir_map_addr[MapAddrW-1-:GroupBits] == u_alloc.dir_group[GroupBits-1:0]))) &&
+      (!u_alloc.dec_op ||
+       ((u_alloc.group_q == u_alloc.op_q.group) &&
+        (u_alloc.map_addr_q[MapAddrW-1-:GroupBits] == decide_group)));
+
+  // A flip, free or clear walk in flight still finds its group holding no
+  // slot, as no op ahead of it can allocate in a draining or aborting group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic needs_quiet(op_t stage_op);
+    return ((stage_op.kind == OK_WALK) && (stage_op.cmd.walk != WALK_ABORT)) ||
+        ((stage_op.kind == OK_CMD) && (stage_op.cmd.cmd inside {CO_FLIP, CO_FREE}));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stage_terms[12] = (!(u_alloc.dir_op && needs_quiet(
+      u_alloc.dir_op_q
+  )) || (group_used[u_alloc.dir_group[GroupBits-1:0]] == '0)) && (!(u_alloc.dec_op && needs_quiet(
+      u_alloc.op_q
+  )) || (group_used[decide_group] == '0));
+
+  // Group registers stay below GROUPS, and the forwarded used count is the
+  // one just written
+  assign stage_terms[13] = (32'(u_alloc.dir_group) < CFG.GROUPS) &&
+      (32'(u_alloc.group_q) < CFG.GROUPS) && (32'(u_alloc.usage_fwd_group) < CFG.GROUPS) &&
+      (!u_alloc.usage_fwd_valid ||
+       (u_alloc.usage_fwd == usage_row[u_alloc.usage_fwd_group[GroupBits-1:0]]));
+
   assign stage_rows = &stage_terms;
+
+`ifdef SBR_FORMAL_NORMAL
+  // Without the child-order bit no chunk is ordered, so nothing is parked,
+  // held by a replay or drained
+  logic normal_quiet;
+
+  always_comb begin
+    normal_quiet = (held_valid == '0) && (held_open == '0) && !current_valid &&
+        !u_alloc.u_park_dir.row_reading && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
+        !u_alloc.dir_drain && !u_alloc.dec_drain &&
+        !(u_alloc.dir_op && u_alloc.dir_cfg.child_order) &&
+        !(u_alloc.dec_op && u_alloc.cfg_q.child_order) &&
+        !(u_alloc.dir_op && (u_alloc.dir_op_q.kind inside {OK_REPLAY, OK_PREL})) &&
+        !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_REPLAY, OK_PREL}));
+    for (int c = 0; c < CFG.SLOTS; c++) begin
+      if (owner_valid[c] && (dir_mem[c].ordered || (dir_mem[c].parked != '0))) begin
+        normal_quiet = 1'b0;
+      end
+    end
+  end
+`endif
 
 `ifdef FORMAL
 
@@ -827,6 +889,9 @@ module sbr_alloc_formal
       p_prel_held : assert (prel_held);
       p_pipeline_state : assert (pipeline_state);
       p_stage_rows : assert (stage_rows);
+`ifdef SBR_FORMAL_NORMAL
+      p_normal_quiet : assert (normal_quiet);
+`endif
     end
   end
 
@@ -856,6 +921,13 @@ module sbr_alloc_formal
       c_prel : cover (prel_exec);
       c_drain_entry : cover (flight_entry_dec);
       c_drain_chunk : cover (flight_chunk_dec);
+`ifdef SBR_FORMAL_HEADS
+      c_heads_short :
+      cover (!u_alloc.u_free_list.fetch_q &&
+             (32'(u_alloc.u_free_list.head_count) <
+              ((32'(u_alloc.u_free_list.free_count) < 2) ?
+               32'(u_alloc.u_free_list.free_count) : 2)));
+`endif
     end
   end
 
