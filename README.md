@@ -308,8 +308,91 @@ type field changes the RTLIL of seven more. Each was laid out again by
 | `sbr_result_builder` | smallest | c65b1a6 | routed |
 | `sbr_accum_ctrl` | 128 slots, 128 groups | 7f1a5f5 | routed |
 | `sbr_egress_sched` | 128 slots, 128 groups | 4e2b8c3 | routed |
-| `sbr_cmd_engine` | smallest | d4fdd23 (release) | not laid out on the FP8 revision (known issues) |
+| `sbr_cmd_engine` | smallest | 2bb684f | routed (61,599 cells, 489.2 ps WC setup, 81.1 ps WC hold, 995.8 ps BC setup, 35.3 ps BC hold, 128 minutes, 18.9 GB) |
 | `sbr_reliability` | smallest | 1d8e059 (release) | not laid out on the FP8 revision (known issues) |
+
+## Child-order mode
+
+A group created or modified with the child-order bit (CMD1 bit 28, returned
+in `GRP_STATUS` bit 14) sums every floating-point chunk in child order,
+`r_0 = x_0` and `r_k = r_(k-1) + x_k`, whatever the order in which the
+contributions arrive, so the same inputs give the same bits on every run and
+at every engine. INT32 sums and every min and max of such a group accumulate
+on arrival as in a normal group, with the same bits.
+
+Stage A keeps a parking directory row per chunk slot, read after the window
+map, which adds one cycle to stage A. A contribution from the child at the
+chunk's cursor is folded into the chunk slot, and one from a later child is
+parked, widened to FP32, in a slot of the shared pool counted against the
+group's quota. When the cursor reaches a parked child, a replay folds the
+parked rows into the chunk slot through the normal read-modify-write path. The
+buffer's third read port reads parked rows on the bank that the result
+builder leaves spare, each read bound to one take of the accumulator. At most
+`REPLAY_CREDITS` (4) replays are outstanding, each holding a decision-queue
+entry reserved for replays, and a replay or parking release yields the next
+issue slot to a waiting header. A released chunk with parked entries passes
+through a drain FIFO, whose drainer releases the entries and then the chunk
+slot. Global counters `PARKS` and `REPLAYS` count the mode's events. The rules,
+the slot use and the latency, header-lag and abort bounds are specified in
+`doc/interface.rst` section 19, and DR-22 to DR-26 of
+`doc/design_review.rst` give the cases reviewed.
+
+The reference model folds child-order chunks in child order with the same
+FP32 adds, counts parking slots in the pool and the quota, and gives a range
+where the outcome depends on timing the specification leaves free (a
+contribution decided before the replay ahead of it is parked and replayed
+rather than folded, with the same result bits). `test_child_order` checks
+every FP type at a root and an inner node in child, reverse and random
+orders bit for bit against the model and against a NumPy child-order sum,
+INT32, min and max, duplicates, parks refused by quota and pool, aborts,
+expiries, retires and poison with parked slots, ECC errors in parked rows, a
+park followed at once by its replay, a modify between modes under traffic,
+and the widest group in reverse order, at the `full` and `small` builds.
+`test_review` holds the DR-22 to DR-26 cases at both builds, and
+`test_review_latency` ReplayRunLatency times runs of replays.
+
+The figures below were measured by `make test` on revision ef30882 (`make coverage`) at the
+default build unless the row names another, with 1 KiB BF16 contributions
+from 16 children in child-order groups.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Acceptance, child order, 64 groups, window 4 | at least 97% | 100.0% of 69,000 cycles, no park, no drop | `test_traffic` ChildOrderRate |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 34 worst, 34.0 mean, 576 results matched | `test_traffic` ChildOrderRate |
+| Contribution beats per cycle, reverse order, 60 groups (quota 17) | at least 97% of the datapath bound of 0.5806 | 0.5748 over the whole run, 99.0% of the bound, 5,400 parks and replays, no drop | `test_traffic` ReverseOrderRate |
+| Latency in that run | specification bound (section 19.6) | 251 worst, 248.9 mean | `test_traffic` ReverseOrderRate |
+| Random order, 60 groups | reported | 0.5997 beats per cycle, 305 worst and 203.8 mean latency | `test_traffic` RandomOrderRate |
+| Latency of an isolated chunk with *k* replays after its last contribution | `80 + 20 k` cycles (specification) | 34, 46, 54, 70, 106 and 170 for *k* = 0, 1, 2, 4, 8 and 15 (9.07 cycles per replay) | `test_review_latency` ReplayRunLatency |
+| Child 0 of 64 reverse-order groups back to back (DR-22) | matched with the model | 7,510 worst latency, 960 parks and replays | `test_review` ReverseFoldBurst |
+| Abort of a group with 120 parked entries in 8 chunks (DR-25) | `492 + 2 P + 18 C` (specification) | 344 cycles against 1,212 | `test_review` ParkedEntriesReleased |
+| Header lag, one-row packets with acks, normal groups | 105 cycles (specification, one more than release 1.0 for stage A's extra cycle) | 86 worst, 8 alone | `test_header_lag` |
+| The same traffic at the 512-bit `narrow` build | reported, not held to the targets | child order 43 worst latency; reverse order 0.5438 beats per cycle (99.2% of its bound) and 395 worst latency; random order 0.5754 and 440; 16.0 cycles per replay | the same tests on `narrow` |
+
+That run passed every child-order test and checked line coverage of `rtl/`
+at 98.78% (730 of 739) and branch coverage at 98.12% (1,147 of 1,169). Of
+its cover points, the 23 of child-order mode include each stage A verdict, a
+run of three replays on one chunk, the release of a parking slot after its
+replay and by the drainer, a chunk release that drains, two chunks in the
+drain FIFO, the two-slot opening, a slipped take and the two read offsets
+held at once. Two paths have no cover point because they do not occur: stage
+A never refuses a replay, since a replay is issued only from a pending bit
+that the tracker clears in the step that spawns the chunk's release, so no
+replay ends without a parking slot. The parking-write wait point was moved
+to the queue head after that run missed it, and the DR-26 expiry case was
+changed after it failed there at the small build (known issues).
+
+`make formal` proves slot ownership of stage A in normal mode without a bound
+and checks the child-order ownership properties (parking slots, replay
+holders, the drain FIFO, every parking slot released once) by bounded model
+check to 40 cycles from reset, at 8 slots and 4 children (`formal/README.rst`,
+known issues). The Murphi pipeline model gains park, fold, replay, parking
+release and drain and checks that every parking slot taken is released exactly
+once, in two new runs (`model/README.rst`). Of the mutant rows, M38 to M41
+were drawn on the feature's lines and are killed, and the rows whose lines
+moved were placed again (`dv/mutants/README.rst`).
+
+Synthesis, layout and the gate-level run have not been repeated for this
+feature (known issues).
 
 ## Known issues
 
@@ -331,5 +414,12 @@ review or a feature not built, with its reason.
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
+| Child-order synthesis and layout | `make synth`, unit synthesis of the changed units, the layouts of the units whose RTL the feature changes (stage A, tracker, op issue, accumulator control, lane, buffer, result builder, command engine, group table, registers and counters) and `make gate` have not been run on the child-order revision, so the feature has no timing, area or gate-level figure. The unit rows of the layout tables stand on the FP8 revision. |
+| Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only. With child-order ops the induction step did not finish within 900 s (bitwuzla and yices at depth 3, abc pdr), so the child-order ownership properties are checked by bounded model check to 40 cycles from reset (`formal/README.rst`). The free list's `a_heads_ready` is false on the free list alone: a cover from reset with stage A's pop and release rules reaches, at cycle 28, two slots free past quarantine with only one head ready, so an opening arrival from a child other than 0 decided then would be dropped as NO_SLOT although two slots are free (its retransmission recovers it). Whether stage A reaches that state was not settled (not reached in 52 cycles), and the assertion is left out of the proof. |
+| Files past the size limit | `sbr_slot_alloc.sv` (about 1,270 lines with assertions) and `sbr_accum_ctrl.sv` (about 1,000) are past the team's limit of about 600 lines of logic, and `sbr_cmd_engine.sv` has about 795 lines of logic. The tracker was split (`sbr_tracker_output.sv`); the other two were not. |
+| DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
+| Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
+| Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
+| Mutant runs without a baseline | `dv/mutants/run.sh` does not run a row's test on the unchanged tree first, so a test that fails on the product counts every row on it as killed. The child-order rows were checked against the unchanged tree by hand. |
 | FP8 layouts not run | `sbr_cmd_engine` and `sbr_reliability` were not laid out on the FP8 revision. Their RTL files are unchanged, but the wider data type field of `sbr_pkg` gives them new RTLIL (`syn/same_rtl.sh` against the release). Their layouts took 143 and 95 minutes and up to 20.4 GB on the release RTL, which did not fit beside the FP8 units' layouts, synthesis and CI on this machine. Their rows stand on the release RTL. |
 | Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
