@@ -295,7 +295,8 @@ RTLIL (`syn/same_rtl.sh`). The details are in `syn/README.rst` section 6.
 
 The FP8 feature changes the RTL of four laid-out units, and the wider data
 type field changes the RTLIL of seven more. Each was laid out again by
-`syn/pnr.sh` on the revision below, or is listed as not laid out.
+`syn/pnr.sh` on the revision below, and each passed every check of
+`syn/pnr_report.sh`.
 
 | Unit | Build | Revision | Result |
 |---|---|---|---|
@@ -309,7 +310,7 @@ type field changes the RTLIL of seven more. Each was laid out again by
 | `sbr_accum_ctrl` | 128 slots, 128 groups | 7f1a5f5 | routed |
 | `sbr_egress_sched` | 128 slots, 128 groups | 4e2b8c3 | routed |
 | `sbr_cmd_engine` | smallest | 2bb684f | routed (61,599 cells, 489.2 ps WC setup, 81.1 ps WC hold, 995.8 ps BC setup, 35.3 ps BC hold, 128 minutes, 18.9 GB) |
-| `sbr_reliability` | smallest | 1d8e059 (release) | not laid out on the FP8 revision (known issues) |
+| `sbr_reliability` | smallest | 2bb684f | routed (43,150 cells, 537.7 ps WC setup, 81.3 ps WC hold, 1,122.9 ps BC setup, 36.8 ps BC hold, 116 minutes, 13.7 GB) |
 
 ## Child-order mode
 
@@ -421,5 +422,4 @@ review or a feature not built, with its reason.
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
 | Mutant runs without a baseline | `dv/mutants/run.sh` does not run a row's test on the unchanged tree first, so a test that fails on the product counts every row on it as killed. The child-order rows were checked against the unchanged tree by hand. |
-| FP8 layouts not run | `sbr_cmd_engine` and `sbr_reliability` were not laid out on the FP8 revision. Their RTL files are unchanged, but the wider data type field of `sbr_pkg` gives them new RTLIL (`syn/same_rtl.sh` against the release). Their layouts took 143 and 95 minutes and up to 20.4 GB on the release RTL, which did not fit beside the FP8 units' layouts, synthesis and CI on this machine. Their rows stand on the release RTL. |
 | Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
