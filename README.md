@@ -392,6 +392,10 @@ once, in two new runs (`model/README.rst`). Of the mutant rows, M38 to M41
 were drawn on the feature's lines and are killed, and the rows whose lines
 moved were placed again (`dv/mutants/README.rst`).
 
+The `.ci/run` of revision b1c117b, on a clean clone with an empty HOME on
+eight cores, passed 178 pytest cases with the same line and branch figures,
+hit 123 of 123 cover points and passed `make formal`.
+
 Synthesis, layout and the gate-level run have not been repeated for this
 feature (known issues).
 
