@@ -394,7 +394,7 @@ moved were placed again (`dv/mutants/README.rst`).
 
 The `.ci/run` of revision b1c117b, on a clean clone with an empty HOME on
 eight cores, passed 178 pytest cases with the same line and branch figures,
-hit 123 of 123 cover points and passed `make formal`.
+hit 123 of 123 cover points, passed `make formal`, and of the 40 mutant rows killed 37, proved 2 equivalent and waived 1, in 43 minutes.
 
 Synthesis, layout and the gate-level run have not been repeated for this
 feature (known issues).
