@@ -85,10 +85,12 @@ module sbr_free_list
   assign pops      = HeadCountW'(pop) + HeadCountW'(pop_second);
   assign kept      = head_count - pops;
 
-  // Heads refill from the RAM in order, or straight from the input when
-  // nothing older is stored or on its way
+  // Heads refill from the RAM in order, and an arriving slot joins them
+  // directly when the RAM holds nothing older. The fetched word lands first,
+  // because a slot written to the RAM behind it would leave two free slots
+  // with one head for a cycle.
   assign fetch     = (stored != '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
-  assign bypass    = push && (stored == '0) && !fetch_q && (32'(kept) < HeadDepth);
+  assign bypass    = push && (stored == '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
   assign write     = push && !bypass;
 
   sbr_ram_1r1w #(
@@ -122,7 +124,7 @@ module sbr_free_list
       end
       stored     <= stored + CountW'(write) - CountW'(fetch);
       fetch_q    <= fetch;
-      head_count <= kept + HeadCountW'(fetch_q || bypass);
+      head_count <= kept + HeadCountW'(fetch_q) + HeadCountW'(bypass);
       free_count <= free_count + CountW'(push) - CountW'(pops);
       available  <= available + CountW'(fill_valid || release_valid) - CountW'(pops);
     end
@@ -134,8 +136,11 @@ module sbr_free_list
       if (32'(i) + 32'(pops) < HeadDepth) begin
         heads[i] <= heads[i+32'(pops)];
       end
-      if ((32'(i) == 32'(kept)) && (fetch_q || bypass)) begin
-        heads[i] <= fetch_q ? rd_data : push_slot;
+      if ((32'(i) == 32'(kept)) && fetch_q) begin
+        heads[i] <= rd_data;
+      end
+      if ((32'(i) == 32'(kept) + 32'(fetch_q)) && bypass) begin
+        heads[i] <= push_slot;
       end
     end
   end
@@ -172,7 +177,7 @@ module sbr_free_list
   // Two heads whenever two slots are free and past quarantine
   a_heads_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fetch_q |-> 32'(head_count) >= ((32'(free_count) < 2) ? 32'(free_count) : 2));
+      32'(head_count) >= ((32'(free_count) < 2) ? 32'(free_count) : 2));
 
   a_available :
   assert property (@(posedge clk) disable iff (!rst_n)
