@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# ============================================================================
+# split_equiv.sh : prove a unit equal to its own earlier revision
+# ============================================================================
+#
+# Usage: syn/split_equiv.sh unit revision [define=value...]
+#   Flattens the unit as the work tree has it and as the revision had it, and
+#   proves the two equivalent with eqy. Registers that moved into a submodule
+#   are matched by their name below the instance (u_name.reg to reg).
+#   SBR_EQUIV_MATCH  file of further [match *] lines, for registers renamed
+#   SBR_EQUIV_JOBS   eqy jobs (default 2)
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+unit=${1:?unit name}
+revision=${2:?revision}
+shift 2
+sizes=("$@")
+[ ${#sizes[@]} -eq 0 ] && sizes=(SBR_SLOTS=64 SBR_GROUPS=16 SBR_MAX_CHILDREN=4 SBR_STREAM_BITS=512)
+defines="-D SYNTHESIS $(printf -- '-D %s ' "${sizes[@]}")"
+work=${SBR_EQUIV_WORK:-$root/build/split_equiv/$unit}
+export TMPDIR=/tmp
+
+rm -rf "$work"
+mkdir -p "$work"
+git -C "$root" archive "$revision" rtl | tar -x -C "$work"
+mv "$work/rtl" "$work/gold"
+
+files() {
+  sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$1/#" "$root/rtl/sbr.f" | tr '\n' ' '
+}
+gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/sbr.f" | tr '\n' ' ')
+
+cat > "$work/$unit.eqy" << CFG
+[gold]
+read_slang $defines $gold_files --top $unit
+prep -flatten -top $unit
+memory_map
+opt_clean
+
+[gate]
+read_slang $defines $(files "$root/rtl") --top $unit
+prep -flatten -top $unit
+memory_map
+opt_clean
+
+[match *]
+final-gold-match *
+gate-match /^u_[a-z0-9_]+\\.(.+)$/ \\1
+$(cat "${SBR_EQUIV_MATCH:-/dev/null}")
+
+[strategy sat]
+use sat
+depth 2
+CFG
+
+start=$(date +%s)
+status=0
+(cd "$work" && eqy -f -j "${SBR_EQUIV_JOBS:-2}" -d run "$unit.eqy") > "$work/eqy.log" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+  echo "split_equiv: $unit equivalent to $revision ($seconds s)"
+  exit 0
+fi
+grep -E "ERROR|Failed to prove|unproven|Error" "$work/eqy.log" | tail -n 10
+echo "split_equiv: $unit not proved equivalent to $revision ($seconds s, log $work/eqy.log)"
+exit 1
