@@ -32,6 +32,9 @@ files() {
 }
 gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/sbr.f" | tr '\n' ' ')
 
+# Clock and reset pins below the top are left unmatched. They only alias the
+# unit's own ports, and eqy chains matched aliases of one net in an order that
+# can differ between the two designs, which fails partitions that are equal.
 cat > "$work/$unit.eqy" << CFG
 [gold]
 read_slang $defines $gold_files --top $unit
@@ -46,6 +49,8 @@ memory_map
 opt_clean
 
 [match *]
+gold-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
+gate-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
 final-gold-match *
 gate-match /^u_[a-z0-9_]+\\.(.+)$/ \\1
 $(cat "${SBR_EQUIV_MATCH:-/dev/null}")
