@@ -29,6 +29,8 @@ rtl/sbr_cmd_walker.sv
 rtl/sbr_cmd_engine.sv
 rtl/sbr_accum_lanes.sv
 rtl/sbr_replay_read.sv
+rtl/sbr_accum_take.sv
+rtl/sbr_accum_outcome.sv
 rtl/sbr_accum_ctrl.sv
 rtl/sbr_accum.sv
 rtl/sbr_agg_buffer.sv

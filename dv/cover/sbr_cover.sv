@@ -196,7 +196,7 @@ module sbr_cover
       (sbr_top.u_slot_alloc.op_q.cmd.quota < sbr_top.u_slot_alloc.usage.used));
 
   // Uncorrectable word in an accumulation read
-  c_accum_double_bit : cover property (@(posedge clk) disable iff (!rst_n) |sbr_top.u_accum.u_ctrl.ded_used);
+  c_accum_double_bit : cover property (@(posedge clk) disable iff (!rst_n) |sbr_top.u_accum.u_ctrl.u_outcome.ded_used);
 
 endmodule
 

@@ -115,12 +115,14 @@ module sbr_cover_order
   cover property (@(posedge clk) disable iff (!rst_n) sbr_top.dec_valid && sbr_top.dec.replay);
   c_parking_write_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (sbr_top.u_accum.u_ctrl.cur_valid && sbr_top.u_accum.u_ctrl.cur.replay &&
+      (sbr_top.u_accum.u_ctrl.u_take.cur_valid &&
+       sbr_top.u_accum.u_ctrl.u_take.cur.replay &&
        !sbr_top.u_accum.u_ctrl.cur_park_clear) ||
-      (!sbr_top.u_accum.u_ctrl.dec_empty && sbr_top.u_accum.u_ctrl.dec_head.replay &&
+      (!sbr_top.u_accum.u_ctrl.u_take.dec_empty &&
+       sbr_top.u_accum.u_ctrl.u_take.dec_head.replay &&
        !sbr_top.u_accum.u_ctrl.head_park_clear));
   c_slipped_take :
-  cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_accum.u_ctrl.u_replay_read.slip);
+  cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_accum.u_ctrl.u_take.u_replay_read.slip);
   c_shared_read_offsets :
   cover property (@(posedge clk) disable iff (!rst_n)
       (sbr_top.rep_offset_held != '0) && (sbr_top.bld_offset_held != '0));

@@ -145,12 +145,12 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2):
         idle = 0 if busy else idle + 1
         cycle += 1
         if cycle >= 20000:
-            ctrl = dut.u_accum.u_ctrl
+            take = dut.u_accum.u_ctrl.u_take
             raise AssertionError(
                 f"traffic never drained: {len(pending)} decisions, {len(rows)} rows left, "
-                f"{replay_out} replays out, current valid {ctrl.cur_valid.value}, "
-                f"row {ctrl.cur_row.value}, "
-                f"offset {dut.rep_offset_held.value}, bound {ctrl.bound_valid.value}")
+                f"{replay_out} replays out, current valid {take.cur_valid.value}, "
+                f"row {take.cur_row.value}, "
+                f"offset {dut.rep_offset_held.value}, bound {take.bound_valid.value}")
     return ends, pends, retired
 
 
@@ -344,7 +344,8 @@ def test_accum_replay():
         sources=[rtl / f"{name}.sv" for name in (
             "sbr_pkg", "sbr_ram_1p", "sbr_ram_1r1w", "sbr_fifo", "sbr_fifo_1r1w",
             "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_secded_enc", "sbr_secded_dec",
-            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_ctrl", "sbr_accum",
+            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_take", "sbr_accum_outcome",
+            "sbr_accum_ctrl", "sbr_accum",
             "sbr_agg_buffer")] + [here / "sbr_accum_tb.sv"],
         hdl_toplevel="sbr_accum_tb",
         build_dir=build,
