@@ -8,10 +8,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
-from sbr_model import arith
+from sbr_model import arith, regs
 from tb.bench import PERIOD_NS, TestFailure
-from tb.traffic import Job
-from test_fp8 import Fp8Test
+from tb.traffic import Job, OrderedJob, order_matters
+from test_fp8 import Fp8Test, reference
 
 CONTROL_OUTPUTS = ("s_axis_tready", "m_axis_tvalid", "m_axis_tlast", "s_axil_awready",
                    "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid", "irq")
@@ -72,8 +72,8 @@ async def reset_from_x(dut):
 
 @pyuvm.test()
 class GateMainPath(Fp8Test):
-    """Root groups of four children with two chunks each: BF16 sum, min and max, and
-    E4M3 and E5M2 sums carrying special values."""
+    """Root groups of four children with two chunks each: BF16 sum, min and max, E4M3 and
+    E5M2 sums carrying special values, and a child-order BF16 sum sent in reverse order."""
 
     timeout_cycles = 60_000
 
@@ -116,6 +116,20 @@ class GateMainPath(Fp8Test):
             cfg = await self.create(group, children=children, window_log2=1, quota=4)
             jobs.append(Job(self.traffic, group, cfg, chunks=2, dtype=dtype, opcode=opcode,
                             length=length, seed=11 + group, special=special))
+
+        # Child-order BF16 sum in reverse order, so that children 3 to 1 of every chunk
+        # are parked and replayed after child 0. The quota allows (W + 1) x n slots.
+        group = len(plan)
+        cfg = await self.create(group, children=children, window_log2=1,
+                                quota=3 * children, child_order=1)
+        ordered = OrderedJob(self.traffic, group, cfg, chunks=2, order="reverse",
+                             dtype=BF16, length=256, seed=11 + group)
+        jobs.append(ordered)
+        for seq in range(ordered.chunks):
+            payloads = [ordered.payload(seq, child) for child in range(children)]
+            if not order_matters(BF16, payloads):
+                raise TestFailure(f"g{group} s{seq}: the payloads sum alike in any order")
+
         await self.run_jobs(jobs, limit=30_000)
         await self.drained(extra=8)
 
@@ -126,4 +140,29 @@ class GateMainPath(Fp8Test):
             raise TestFailure(f"{results} downward results, expected {2 * len(jobs)}")
         for job in jobs:
             for seq in range(job.chunks):
-                self.check_reduction(job.group, seq)
+                if job is ordered:
+                    self.check_child_order(job.group, seq, children)
+                else:
+                    self.check_reduction(job.group, seq)
+
+        # every contribution but child 0 of an ordered chunk parks once and replays once
+        parks = ordered.chunks * (children - 1)
+        for name, address in (("PARKS", regs.PARKS), ("REPLAYS", regs.REPLAYS)):
+            value = await self.csr.read32(address)
+            self.report(name.lower(), value)
+            if value != parks:
+                raise TestFailure(f"{name} {value}, expected {parks}")
+
+    def check_child_order(self, group, seq, children):
+        """An ordered result is one accepted contribution per child summed in child order."""
+        packet = self.one(group, seq, "down")
+        accepted = sorted((p.header.child, p.payload)
+                          for _when, p, outcome in self.env.scoreboard.outcomes
+                          if (p.header.group, p.header.seq, p.header.result) == (group, seq, 0)
+                          and outcome.reason == 0)
+        if [child for child, _payload in accepted] != list(range(children)):
+            raise TestFailure(f"g{group} s{seq}: accepted children "
+                              f"{[child for child, _payload in accepted]}")
+        payloads = [payload for _child, payload in accepted]
+        self.expect_payload(packet, reference(arith.OP_SUM, BF16, payloads),
+                            f"child-order BF16 sum of {children}")
