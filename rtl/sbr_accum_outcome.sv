@@ -66,6 +66,7 @@ module sbr_accum_outcome
   localparam int QueueDepth = 8;
   localparam int QueueCountW = $clog2(QueueDepth + 1);
   localparam int RowsToQueues = TAKE_TO_X + 1;
+  localparam int RowsToEvents = RowsToQueues + 1;
 
   typedef struct packed {
     logic [GROUP_W-1:0]    group;
@@ -99,7 +100,7 @@ module sbr_accum_outcome
   logic [QueueCountW-1:0] ecc_count;
 
   assign poison_room = 32'(poison_count) <= QueueDepth - RowsToQueues;
-  assign ecc_room = 32'(ecc_count) <= QueueDepth - RowsToQueues;
+  assign ecc_room = 32'(ecc_count) <= QueueDepth - RowsToEvents;
   assign hold = !poison_room || !ecc_room;
 
   // ==========================================================================
@@ -110,19 +111,17 @@ module sbr_accum_outcome
   // rows and forwarded rows ignore what the read returned, flags included.
   // A forwarded row can read a word that is stale or never written, and its
   // poison arrives with the forwarded sum instead.
-  logic                  read_used;
-  logic                  park_used;
-  logic [     Lanes-1:0] sbe_used;
-  logic [     Lanes-1:0] ded_used;
-  logic [     Lanes-1:0] park_sbe_used;
-  logic [     Lanes-1:0] park_ded_used;
-  logic [FlagCountW-1:0] sbe_count;
-  logic [FlagCountW-1:0] ded_count;
-  logic                  ded_hit;
-  logic                  posted_q;
-  logic                  posted_before;
-  logic                  post_poison;
-  logic                  post_framing;
+  logic             read_used;
+  logic             park_used;
+  logic [Lanes-1:0] sbe_used;
+  logic [Lanes-1:0] ded_used;
+  logic [Lanes-1:0] park_sbe_used;
+  logic [Lanes-1:0] park_ded_used;
+  logic             ded_hit;
+  logic             posted_q;
+  logic             posted_before;
+  logic             post_poison;
+  logic             post_framing;
 
   assign read_used = x_valid && !x_overwrite && !x_pad && !x_forward;
   assign sbe_used = read_used ? x_sbe : '0;
@@ -134,8 +133,6 @@ module sbr_accum_outcome
   assign park_sbe_used = park_used ? x_park_sbe : '0;
   assign park_ded_used = park_used ? x_park_ded : '0;
 
-  assign sbe_count = count_lanes({park_sbe_used, sbe_used});
-  assign ded_count = count_lanes({park_ded_used, ded_used});
   assign ded_hit = (ded_used != '0) || (park_ded_used != '0);
 
   // One poison op per packet; an uncorrectable word wins over framing
@@ -228,6 +225,46 @@ module sbr_accum_outcome
   // Events
   // ==========================================================================
 
+  // The row's flags are registered before they are counted, so the count
+  // tree does not share a stage with the row control that gates them
+  logic [     Lanes-1:0] sbe_q;
+  logic [     Lanes-1:0] ded_q;
+  logic [     Lanes-1:0] park_sbe_q;
+  logic [     Lanes-1:0] park_ded_q;
+  logic                  framing_q;
+  logic [   GROUP_W-1:0] group_q;
+  logic [    SLOT_W-1:0] slot_q;
+  logic [     SEQ_W-1:0] seq_q;
+  logic [FlagCountW-1:0] sbe_count;
+  logic [FlagCountW-1:0] ded_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbe_q      <= '0;
+      ded_q      <= '0;
+      park_sbe_q <= '0;
+      park_ded_q <= '0;
+      framing_q  <= 1'b0;
+    end else begin
+      sbe_q      <= sbe_used;
+      ded_q      <= ded_used;
+      park_sbe_q <= park_sbe_used;
+      park_ded_q <= park_ded_used;
+      framing_q  <= post_framing;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid) begin
+      group_q <= x_group;
+      slot_q  <= x_slot;
+      seq_q   <= x_seq;
+    end
+  end
+
+  assign sbe_count = count_lanes({park_sbe_q, sbe_q});
+  assign ded_count = count_lanes({park_ded_q, ded_q});
+
   // One record per row with errors, drained as one event per word
   logic                            ecc_push;
   logic                            ecc_full;
@@ -240,16 +277,17 @@ module sbr_accum_outcome
   logic                            drain_done;
   cnt_evt_t                        drain_evt;
 
-  assign ecc_push = (sbe_count != '0) || (ded_count != '0) || post_framing;
+  assign ecc_push = (sbe_q != '0) || (ded_q != '0) || (park_sbe_q != '0) || (park_ded_q != '0) ||
+      framing_q;
 
   always_comb begin
     ecc_in               = '0;
-    ecc_in.group         = x_group;
-    ecc_in.slot          = x_slot;
-    ecc_in.seq           = x_seq;
+    ecc_in.group         = group_q;
+    ecc_in.slot          = slot_q;
+    ecc_in.seq           = seq_q;
     ecc_in.corrected     = sbe_count;
     ecc_in.uncorrectable = ded_count;
-    ecc_in.framing       = post_framing;
+    ecc_in.framing       = framing_q;
   end
 
   sbr_fifo #(
