@@ -32,18 +32,20 @@ files() {
 }
 gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/sbr.f" | tr '\n' ' ')
 
+# Only one name is kept per net, because eqy takes a parent wire and the
+# submodule port on it as two separate partition inputs.
 cat > "$work/$unit.eqy" << CFG
 [gold]
 read_slang $defines $gold_files --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [gate]
 read_slang $defines $(files "$root/rtl") --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [match *]
 final-gold-match *
