@@ -208,7 +208,7 @@ module sbr_alloc_formal
   assign alloc        = u_alloc.alloc;
   assign open_park    = u_alloc.open_park;
   assign release_exec = u_alloc.release_exec;
-  assign replay_take  = u_alloc.is_replay && (u_alloc.verdict == CV_REPLAY);
+  assign replay_take  = u_alloc.is_replay && (u_alloc.u_decide.verdict == CV_REPLAY);
   assign prel_exec    = u_alloc.prel_exec;
   assign head_slot    = u_alloc.head_slot;
   assign ref_slot     = u_alloc.ref_slot;
@@ -242,7 +242,7 @@ module sbr_alloc_formal
 
   always_ff @(posedge clk) begin
     if (alloc) begin
-      owner_addr[head_slot] <= {u_alloc.map_addr_q, u_alloc.copy_q};
+      owner_addr[head_slot] <= {u_alloc.u_lookup.map_addr_q, u_alloc.copy_q};
     end
     if (replay_take) begin
       held_group[replay_slot] <= decide_group;
@@ -280,9 +280,9 @@ module sbr_alloc_formal
   always_comb begin
     map_row_t row;
     for (int r = 0; r < MapRows; r++) begin
-      row = map_row_t'(u_alloc.u_map_ram.mem[r]);
-      if (u_alloc.map_wb_valid && (32'(u_alloc.map_wb_addr) == r)) begin
-        row = u_alloc.map_wb_data;
+      row = map_row_t'(u_alloc.u_lookup.u_map_ram.mem[r]);
+      if (u_alloc.u_lookup.map_wb_valid && (32'(u_alloc.u_lookup.map_wb_addr) == r)) begin
+        row = u_alloc.u_lookup.map_wb_data;
       end
       map_copy[2*r]     = row.copy0;
       map_copy[2*r+1]   = row.copy1;
@@ -290,17 +290,17 @@ module sbr_alloc_formal
       copy_swept[2*r+1] = copy_swept[2*r];
     end
     for (int g = 0; g < CFG.GROUPS; g++) begin
-      usage_row[g]   = usage_t'(u_alloc.u_usage_ram.mem[g]);
+      usage_row[g]   = usage_t'(u_alloc.u_pool.u_usage_ram.mem[g]);
       usage_swept[g] = init_done || (32'(u_alloc.sweep_index) > g);
     end
     for (int i = 0; i < CFG.SLOTS; i++) begin
-      list_entry[i] = u_alloc.u_free_list.u_ram.mem[i];
-      list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_free_list.rd_ptr)) <
-          32'(u_alloc.u_free_list.stored);
+      list_entry[i] = u_alloc.u_pool.u_free_list.u_ram.mem[i];
+      list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_pool.u_free_list.rd_ptr)) <
+          32'(u_alloc.u_pool.u_free_list.stored);
     end
     hold_count = '0;
     for (int j = 0; j < Stages; j++) begin
-      hold_count = hold_count + CountW'(u_alloc.u_free_list.hold_valid[j]);
+      hold_count = hold_count + CountW'(u_alloc.u_pool.u_free_list.hold_valid[j]);
     end
     for (int c = 0; c < CFG.SLOTS; c++) begin
       dir_mem[c] = dir_row_t'(u_alloc.u_park_dir.u_dir_ram.mem[c]);
@@ -334,9 +334,9 @@ module sbr_alloc_formal
   logic flight_chunk_dir;
   logic flight_chunk_dec;
 
-  assign flight_entry_dir = u_alloc.dir_drain && u_alloc.dir_drain_entry;
+  assign flight_entry_dir = u_alloc.u_lookup.dir_drain && u_alloc.u_lookup.dir_drain_entry;
   assign flight_entry_dec = u_alloc.dec_drain && u_alloc.dec_drain_entry;
-  assign flight_chunk_dir = u_alloc.dir_drain && !u_alloc.dir_drain_entry;
+  assign flight_chunk_dir = u_alloc.u_lookup.dir_drain && !u_alloc.u_lookup.dir_drain_entry;
   assign flight_chunk_dec = u_alloc.dec_drain && !u_alloc.dec_drain_entry;
 
   // Slots held per group: owned, parked, held by a replay, or in a drainer
@@ -381,8 +381,8 @@ module sbr_alloc_formal
     end
     if (flight_entry_dir) begin
       parked_total = parked_total + 1'b1;
-      group_used[u_alloc.dir_group[GroupBits-1:0]] =
-          group_used[u_alloc.dir_group[GroupBits-1:0]] + 1'b1;
+      group_used[u_alloc.u_lookup.dir_group[GroupBits-1:0]] =
+          group_used[u_alloc.u_lookup.dir_group[GroupBits-1:0]] + 1'b1;
     end
     if (flight_entry_dec) begin
       parked_total = parked_total + 1'b1;
@@ -557,16 +557,17 @@ module sbr_alloc_formal
         places[i] = list_live[i] && (32'(list_entry[i]) == s);
       end
       base = CFG.SLOTS;
-      places[base] = u_alloc.u_free_list.fetch_q && (32'(u_alloc.u_free_list.rd_data) == s);
+      places[base] = u_alloc.u_pool.u_free_list.fetch_q &&
+          (32'(u_alloc.u_pool.u_free_list.rd_data) == s);
       base = base + 1;
       for (int h = 0; h < HeadDepth; h++) begin
-        places[base+h] = (h < 32'(u_alloc.u_free_list.head_count)) &&
-            (32'(u_alloc.u_free_list.heads[h]) == s);
+        places[base+h] = (h < 32'(u_alloc.u_pool.u_free_list.head_count)) &&
+            (32'(u_alloc.u_pool.u_free_list.heads[h]) == s);
       end
       base = base + HeadDepth;
       for (int j = 0; j < Stages; j++) begin
-        places[base+j] = u_alloc.u_free_list.hold_valid[j] &&
-            (32'(u_alloc.u_free_list.hold_slot[j]) == s);
+        places[base+j] = u_alloc.u_pool.u_free_list.hold_valid[j] &&
+            (32'(u_alloc.u_pool.u_free_list.hold_slot[j]) == s);
       end
       base = base + Stages;
       places[base] = owner_valid[s];
@@ -584,7 +585,7 @@ module sbr_alloc_formal
       base = base + Children;
       places[base] = held_valid[s];
       base = base + 1;
-      places[base] = flight_entry_dir && (32'(u_alloc.dir_drain_slot) == s);
+      places[base] = flight_entry_dir && (32'(u_alloc.u_lookup.dir_drain_slot) == s);
       places[base+1] = flight_entry_dec && (32'(u_alloc.dec_drain_slot) == s);
       base = base + 2;
       for (int i = 0; i < CFG.SLOTS; i++) begin
@@ -593,7 +594,7 @@ module sbr_alloc_formal
       base = base + CFG.SLOTS;
       places[base] = current_valid && (32'(current.slot) == s);
       base = base + 1;
-      places[base] = flight_chunk_dir && (32'(u_alloc.dir_drain_slot) == s);
+      places[base] = flight_chunk_dir && (32'(u_alloc.u_lookup.dir_drain_slot) == s);
       places[base+1] = flight_chunk_dec && (32'(u_alloc.dec_drain_slot) == s);
       if (init_done || (32'(u_alloc.sweep_index) > s)) begin
         slot_partition = slot_partition && exactly_one(places);
@@ -608,14 +609,15 @@ module sbr_alloc_formal
   logic fifo_counts;
 
   assign list_counts =
-      (32'(u_alloc.u_free_list.stored) <= CFG.SLOTS) &&
-      (SlotBits'(u_alloc.u_free_list.wr_ptr - u_alloc.u_free_list.rd_ptr) ==
-       SlotBits'(u_alloc.u_free_list.stored)) &&
-      (32'(u_alloc.u_free_list.free_count) == 32'(u_alloc.u_free_list.stored) +
-       32'(u_alloc.u_free_list.head_count) + 32'(u_alloc.u_free_list.fetch_q)) &&
-      (32'(u_alloc.u_free_list.head_count) + 32'(u_alloc.u_free_list.fetch_q) <= HeadDepth) &&
-      (32'(u_alloc.u_free_list.available) ==
-       32'(u_alloc.u_free_list.free_count) + 32'(hold_count));
+      (32'(u_alloc.u_pool.u_free_list.stored) <= CFG.SLOTS) &&
+      (SlotBits'(u_alloc.u_pool.u_free_list.wr_ptr - u_alloc.u_pool.u_free_list.rd_ptr) ==
+       SlotBits'(u_alloc.u_pool.u_free_list.stored)) &&
+      (32'(u_alloc.u_pool.u_free_list.free_count) == 32'(u_alloc.u_pool.u_free_list.stored) +
+       32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q)) &&
+      (32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q) <=
+       HeadDepth) &&
+      (32'(u_alloc.u_pool.u_free_list.available) ==
+       32'(u_alloc.u_pool.u_free_list.free_count) + 32'(hold_count));
 
   assign fifo_counts =
       (32'(u_alloc.u_park_dir.u_drain_fifo.count) <= CFG.SLOTS) &&
@@ -670,7 +672,7 @@ module sbr_alloc_formal
   logic used_within_quota;
   logic alloc_active;
 
-  assign used_no_underflow = !u_alloc.count_down || (u_alloc.usage.used != '0);
+  assign used_no_underflow = !u_alloc.u_decide.count_down || (u_alloc.usage.used != '0);
   assign used_within_quota = !u_alloc.count_up ||
       (32'(u_alloc.usage.used) + ((alloc && open_park) ? 2 : 1) <= 32'(u_alloc.usage.quota));
   assign alloc_active = !alloc || (u_alloc.state_q == GS_ACTIVE);
@@ -697,8 +699,10 @@ module sbr_alloc_formal
   logic stale_release_decide;
   logic stale_release_quiet;
 
-  assign stale_release_read = u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_RELEASE) &&
-      (slot_gen[u_alloc.dir_op_q.target.slot[SlotBits-1:0]] != u_alloc.dir_op_q.target.gen);
+  assign stale_release_read = u_alloc.u_lookup.dir_op &&
+      (u_alloc.u_lookup.dir_op_q.kind == OK_RELEASE) &&
+      (slot_gen[u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0]] !=
+       u_alloc.u_lookup.dir_op_q.target.gen);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -708,8 +712,8 @@ module sbr_alloc_formal
     end
   end
 
-  assign stale_release_quiet = !release_exec && !u_alloc.gen_bump && !u_alloc.map_write &&
-      !u_alloc.usage_write && !u_alloc.to_free && !u_alloc.release_drains;
+  assign stale_release_quiet = !release_exec && !u_alloc.u_pool.gen_bump && !u_alloc.map_write &&
+      !u_alloc.usage_write && !u_alloc.u_pool.to_free && !u_alloc.release_drains;
 
   // Stage registers against what they were read from. Ops stay two cycles
   // apart and never share a cycle with a drainer release, and nothing runs
@@ -723,29 +727,30 @@ module sbr_alloc_formal
   assign filled_slots = (32'(u_alloc.sweep_index) < CFG.SLOTS) ? 32'(u_alloc.sweep_index) :
       CFG.SLOTS;
 
-  assign pipeline_state = (g2a_valid_q == u_alloc.dir_op) &&
-      (g2a_valid_q2 == u_alloc.dec_op) && !(u_alloc.dir_op && u_alloc.dec_op) &&
-      !(u_alloc.dir_op && u_alloc.dir_drain) && !(u_alloc.dec_op && u_alloc.dec_drain) &&
-      !(u_alloc.map_wb_valid && u_alloc.dec_op) &&
+  assign pipeline_state = (g2a_valid_q == u_alloc.u_lookup.dir_op) &&
+      (g2a_valid_q2 == u_alloc.dec_op) && !(u_alloc.u_lookup.dir_op && u_alloc.dec_op) &&
+      !(u_alloc.u_lookup.dir_op && u_alloc.u_lookup.dir_drain) &&
+      !(u_alloc.dec_op && u_alloc.dec_drain) &&
+      !(u_alloc.u_lookup.map_wb_valid && u_alloc.dec_op) &&
       !(u_alloc.u_park_dir.row_reading && (u_alloc.dec_op || !current_valid || row_loaded)) &&
       (32'(u_alloc.sweep_index) <= SweepLen) &&
       (init_done == (32'(u_alloc.sweep_index) == SweepLen)) &&
       (init_done || ((owner_valid == '0) && (held_valid == '0) &&
-                     (u_alloc.u_free_list.hold_valid == '0) && !u_alloc.dir_op &&
-                     !u_alloc.dec_op && !u_alloc.dir_drain && !u_alloc.dec_drain &&
+                     (u_alloc.u_pool.u_free_list.hold_valid == '0) && !u_alloc.u_lookup.dir_op &&
+                     !u_alloc.dec_op && !u_alloc.u_lookup.dir_drain && !u_alloc.dec_drain &&
                      !current_valid && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
-                     !u_alloc.map_wb_valid && (32'(free_slots) == filled_slots)));
+                     !u_alloc.u_lookup.map_wb_valid && (32'(free_slots) == filled_slots)));
 
-  assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.own.slot : ref_slot;
-  assign dir_ref = u_alloc.dir_op_q.target.slot[SlotBits-1:0];
+  assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.u_decide.own.slot : ref_slot;
+  assign dir_ref = u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0];
 
   logic [13:0] stage_terms;
 
   // Map row, directory row and used count of the op in its decide cycle
   assign stage_terms[0] =
       !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
-      ((u_alloc.row.copy0 == map_copy[2*u_alloc.map_addr_q]) &&
-       (u_alloc.row.copy1 == map_copy[2*u_alloc.map_addr_q+1]));
+      ((u_alloc.row.copy0 == map_copy[2*u_alloc.u_lookup.map_addr_q]) &&
+       (u_alloc.row.copy1 == map_copy[2*u_alloc.u_lookup.map_addr_q+1]));
   assign stage_terms[1] =
       !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) ||
       (u_alloc.u_park_dir.row == dir_mem[decide_dir_slot]);
@@ -759,40 +764,44 @@ module sbr_alloc_formal
       (u_alloc.u_park_dir.row == dir_mem[current.slot]);
 
   // Replays and parking releases in flight
-  assign stage_terms[4] = !(u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_REPLAY)) ||
+  assign stage_terms[4] = !(u_alloc.u_lookup.dir_op &&
+                            (u_alloc.u_lookup.dir_op_q.kind == OK_REPLAY)) ||
       (owner_valid[dir_ref] && (owner_group(
       dir_ref
-  ) == u_alloc.dir_op_q.group[GroupBits-1:0])) ||
-      (slot_gen[dir_ref] != u_alloc.dir_op_q.target.gen);
+  ) == u_alloc.u_lookup.dir_op_q.group[GroupBits-1:0])) ||
+      (slot_gen[dir_ref] != u_alloc.u_lookup.dir_op_q.target.gen);
   assign stage_terms[5] = !(u_alloc.is_replay && u_alloc.ref_gen_match_q) ||
       (owner_valid[ref_slot] && (owner_group(
       ref_slot
   ) == decide_group));
-  assign stage_terms[6] = !(u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_PREL)) ||
+  assign stage_terms[6] = !(u_alloc.u_lookup.dir_op &&
+                            (u_alloc.u_lookup.dir_op_q.kind == OK_PREL)) ||
       (held_valid[dir_ref] && !held_open[dir_ref] &&
-       (held_group[dir_ref] == u_alloc.dir_op_q.group[GroupBits-1:0]));
+       (held_group[dir_ref] == u_alloc.u_lookup.dir_op_q.group[GroupBits-1:0]));
   assign stage_terms[7] = !u_alloc.is_prel || (held_valid[ref_slot] && !held_open[ref_slot] &&
       (held_group[ref_slot] == decide_group));
   assign stage_terms[8] = ((held_valid | ~held_open) == '1);
 
   // Group of a drainer release in its directory cycle
   assign stage_terms[9] = !flight_entry_dir || (current_valid && row_loaded &&
-      (u_alloc.dir_group[GroupBits-1:0] == current.group));
+      (u_alloc.u_lookup.dir_group[GroupBits-1:0] == current.group));
 
   // Group state read by an op, still current in its directory cycle and, but
   // for a command's own write, in its decide cycle
-  assign stage_terms[10] = (!u_alloc.dir_op ||
-      (u_alloc.dir_state == u_group_table.state_q[u_alloc.dir_group[GroupBits-1:0]])) &&
+  assign stage_terms[10] = (!u_alloc.u_lookup.dir_op ||
+      (u_alloc.u_lookup.dir_state ==
+       u_group_table.state_q[u_alloc.u_lookup.dir_group[GroupBits-1:0]])) &&
       (!u_alloc.dec_op || (u_alloc.op_q.kind == OK_CMD) ||
        (u_alloc.state_q == u_group_table.state_q[decide_group]));
 
   // Group of an op as registered with it in each stage
-  assign stage_terms[11] = (!u_alloc.dir_op ||
-      ((u_alloc.dir_group == u_alloc.dir_op_q.group) &&
-       (u_alloc.dir_map_addr[MapAddrW-1-:GroupBits] == u_alloc.dir_group[GroupBits-1:0]))) &&
+  assign stage_terms[11] = (!u_alloc.u_lookup.dir_op ||
+      ((u_alloc.u_lookup.dir_group == u_alloc.u_lookup.dir_op_q.group) &&
+       (u_alloc.u_lookup.dir_map_addr[MapAddrW-1-:GroupBits] ==
+        u_alloc.u_lookup.dir_group[GroupBits-1:0]))) &&
       (!u_alloc.dec_op ||
        ((u_alloc.group_q == u_alloc.op_q.group) &&
-        (u_alloc.map_addr_q[MapAddrW-1-:GroupBits] == decide_group)));
+        (u_alloc.u_lookup.map_addr_q[MapAddrW-1-:GroupBits] == decide_group)));
 
   // A flip, free or clear walk in flight still finds its group holding no
   // slot, as no op ahead of it can allocate in a draining or aborting group
@@ -803,18 +812,19 @@ module sbr_alloc_formal
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign stage_terms[12] = (!(u_alloc.dir_op && needs_quiet(
-      u_alloc.dir_op_q
-  )) || (group_used[u_alloc.dir_group[GroupBits-1:0]] == '0)) && (!(u_alloc.dec_op && needs_quiet(
+  assign stage_terms[12] = (!(u_alloc.u_lookup.dir_op && needs_quiet(
+      u_alloc.u_lookup.dir_op_q
+  )) || (group_used[u_alloc.u_lookup.dir_group[GroupBits-1:0]] == '0)) &&
+      (!(u_alloc.dec_op && needs_quiet(
       u_alloc.op_q
   )) || (group_used[decide_group] == '0));
 
   // Group registers stay below GROUPS, and the forwarded used count is the
   // one just written
-  assign stage_terms[13] = (32'(u_alloc.dir_group) < CFG.GROUPS) &&
-      (32'(u_alloc.group_q) < CFG.GROUPS) && (32'(u_alloc.usage_fwd_group) < CFG.GROUPS) &&
-      (!u_alloc.usage_fwd_valid ||
-       (u_alloc.usage_fwd == usage_row[u_alloc.usage_fwd_group[GroupBits-1:0]]));
+  assign stage_terms[13] = (32'(u_alloc.u_lookup.dir_group) < CFG.GROUPS) &&
+      (32'(u_alloc.group_q) < CFG.GROUPS) && (32'(u_alloc.u_pool.usage_fwd_group) < CFG.GROUPS) &&
+      (!u_alloc.u_pool.usage_fwd_valid ||
+       (u_alloc.u_pool.usage_fwd == usage_row[u_alloc.u_pool.usage_fwd_group[GroupBits-1:0]]));
 
   assign stage_rows = &stage_terms;
 
@@ -826,10 +836,11 @@ module sbr_alloc_formal
   always_comb begin
     normal_quiet = (held_valid == '0) && (held_open == '0) && !current_valid &&
         !u_alloc.u_park_dir.row_reading && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
-        !u_alloc.dir_drain && !u_alloc.dec_drain &&
-        !(u_alloc.dir_op && u_alloc.dir_cfg.child_order) &&
+        !u_alloc.u_lookup.dir_drain && !u_alloc.dec_drain &&
+        !(u_alloc.u_lookup.dir_op && u_alloc.u_lookup.dir_cfg.child_order) &&
         !(u_alloc.dec_op && u_alloc.cfg_q.child_order) &&
-        !(u_alloc.dir_op && (u_alloc.dir_op_q.kind inside {OK_REPLAY, OK_PREL})) &&
+        !(u_alloc.u_lookup.dir_op &&
+          (u_alloc.u_lookup.dir_op_q.kind inside {OK_REPLAY, OK_PREL})) &&
         !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_REPLAY, OK_PREL}));
     for (int c = 0; c < CFG.SLOTS; c++) begin
       if (owner_valid[c] && (dir_mem[c].ordered || (dir_mem[c].parked != '0))) begin
@@ -909,13 +920,14 @@ module sbr_alloc_formal
   always_comb begin
     if (rst_n) begin
       c_release : cover (release_exec);
-      c_stale_release : cover (stale_release_decide && (u_alloc.own.state == CP_OWNED));
+      c_stale_release : cover (stale_release_decide && (u_alloc.u_decide.own.state == CP_OWNED));
       c_quota_full :
-      cover (u_alloc.is_hdr && u_alloc.want_slot && u_alloc.head_valid &&
-             (u_alloc.drop == DROP_NO_SLOT));
-      c_abort_walk_owned : cover (u_alloc.walk_owned);
+      cover (u_alloc.u_decide.is_hdr && u_alloc.u_decide.want_slot && u_alloc.head_valid &&
+             (u_alloc.u_decide.drop == DROP_NO_SLOT));
+      c_abort_walk_owned : cover (u_alloc.u_decide.walk_owned);
       c_flip_after_use :
-      cover (grp_wr_valid && (u_alloc.dir_op_q.cmd.cmd == CO_FLIP) && (released_once != '0));
+      cover (grp_wr_valid && (u_alloc.u_lookup.dir_op_q.cmd.cmd == CO_FLIP) &&
+             (released_once != '0));
       c_park : cover (u_alloc.park_take);
       c_replay : cover (replay_take);
       c_prel : cover (prel_exec);
@@ -923,10 +935,10 @@ module sbr_alloc_formal
       c_drain_chunk : cover (flight_chunk_dec);
 `ifdef SBR_FORMAL_HEADS
       c_heads_short :
-      cover (!u_alloc.u_free_list.fetch_q &&
-             (32'(u_alloc.u_free_list.head_count) <
-              ((32'(u_alloc.u_free_list.free_count) < 2) ?
-               32'(u_alloc.u_free_list.free_count) : 2)));
+      cover (!u_alloc.u_pool.u_free_list.fetch_q &&
+             (32'(u_alloc.u_pool.u_free_list.head_count) <
+              ((32'(u_alloc.u_pool.u_free_list.free_count) < 2) ?
+               32'(u_alloc.u_pool.u_free_list.free_count) : 2)));
 `endif
     end
   end

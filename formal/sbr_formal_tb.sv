@@ -392,8 +392,8 @@ module sbr_formal_tb
         release_count <= release_count + 1;
         released_once[u_alloc_harness.ref_slot] <= 1'b1;
       end
-      if (u_alloc_harness.stale_release_decide && (u_alloc_harness.u_alloc.own.state == CP_OWNED))
-      begin
+      if (u_alloc_harness.stale_release_decide &&
+          (u_alloc_harness.u_alloc.u_decide.own.state == CP_OWNED)) begin
         stale_release_count <= stale_release_count + 1;
       end
       if (u_alloc_harness.init_done && (u_alloc_harness.free_slots == '0)) begin
@@ -402,12 +402,12 @@ module sbr_formal_tb
       if (u_alloc_harness.grp_wr_valid && (u_alloc_harness.u_alloc.op_q.cmd.cmd == CO_FLIP)) begin
         flip_count <= flip_count + 1;
       end
-      if (u_alloc_harness.u_alloc.walk_clear) begin
+      if (u_alloc_harness.u_alloc.u_decide.walk_clear) begin
         clear_walk_count <= clear_walk_count + 1;
       end
-      if (u_alloc_harness.u_alloc.is_hdr && u_alloc_harness.u_alloc.want_slot &&
-          u_alloc_harness.u_alloc.head_valid && (u_alloc_harness.u_alloc.drop == DROP_NO_SLOT))
-      begin
+      if (u_alloc_harness.u_alloc.u_decide.is_hdr && u_alloc_harness.u_alloc.u_decide.want_slot &&
+          u_alloc_harness.u_alloc.head_valid &&
+          (u_alloc_harness.u_alloc.u_decide.drop == DROP_NO_SLOT)) begin
         quota_drop_count <= quota_drop_count + 1;
       end
       if (u_tracker_harness.out_contribution && u_tracker_harness.dec.complete) begin

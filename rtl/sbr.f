@@ -17,6 +17,9 @@ rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv
 rtl/sbr_free_list.sv
 rtl/sbr_park_dir.sv
+rtl/sbr_alloc_lookup.sv
+rtl/sbr_alloc_decide.sv
+rtl/sbr_alloc_pool.sv
 rtl/sbr_slot_alloc.sv
 rtl/sbr_replay_pick.sv
 rtl/sbr_tracker_output.sv

@@ -192,7 +192,8 @@ module sbr_cover
 
   // Quota set below the used count
   c_quota_cut_below_use : cover property (@(posedge clk) disable iff (!rst_n)
-      sbr_top.u_slot_alloc.quota_write && (sbr_top.u_slot_alloc.op_q.cmd.cmd == CO_QUOTA) &&
+      sbr_top.u_slot_alloc.u_decide.quota_write &&
+      (sbr_top.u_slot_alloc.op_q.cmd.cmd == CO_QUOTA) &&
       (sbr_top.u_slot_alloc.op_q.cmd.quota < sbr_top.u_slot_alloc.usage.used));
 
   // Uncorrectable word in an accumulation read

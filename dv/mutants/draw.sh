@@ -27,7 +27,7 @@ test_for() {
     sbr_lane) echo "dv/unit/lane" ;;
     sbr_widen|sbr_narrow) echo "dv/unit/convert" ;;
     sbr_secded_enc|sbr_secded_dec) echo "dv/unit/secded" ;;
-    sbr_slot_alloc|sbr_free_list) echo "dv/unit/slot_alloc" ;;
+    sbr_slot_alloc|sbr_alloc_lookup|sbr_alloc_decide|sbr_alloc_pool|sbr_free_list) echo "dv/unit/slot_alloc" ;;
     sbr_tracker) echo "dv/unit/tracker" ;;
     sbr_cmd_engine|sbr_cmd_park|sbr_cmd_walker) echo "dv/unit/cmd_engine" ;;
     sbr_regs|sbr_counters|sbr_event_queue|sbr_op_issue|sbr_group_table) echo "dv/tests_top/test_commands.py" ;;

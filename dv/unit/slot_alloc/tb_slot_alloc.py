@@ -157,9 +157,11 @@ class Bench:
 
     async def tick(self):
         if os.environ.get("SBR_ALLOC_DEBUG") and (self.cycle + 1) in self.pending:
-            u = self.dut.u_alloc
-            self.debug_log.append((self.cycle, {name: int(getattr(u, name).value) for name in (
-                "age_stale", "newest_valid_q", "lap_q", "table_age_q", "copy_q", "map_addr_q")},
+            u = self.dut.u_alloc.u_lookup
+            values = {"age_stale": int(self.dut.u_alloc.u_decide.age_stale.value)}
+            values.update({name: int(getattr(u, name).value) for name in (
+                "newest_valid_q", "lap_q", "table_age_q", "copy_q", "map_addr_q")})
+            self.debug_log.append((self.cycle, values,
                 [int(x.value) for x in u.fwd_hit_q], [int(x.value) for x in u.fwd_age_q]))
         self.model.advance(self.cycle + 1)
         await FallingEdge(self.dut.clk)

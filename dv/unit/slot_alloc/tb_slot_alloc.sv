@@ -150,6 +150,6 @@ module tb_slot_alloc
     assign gens[i*GEN_W+:GEN_W] = slot_gen[i];
   end
 
-  assign owned_count = u_alloc.owned_count;
+  assign owned_count = u_alloc.u_pool.owned_count;
 
 endmodule

@@ -29,8 +29,8 @@ def test_slot_alloc(name):
     sim.build(
         sources=[rtl / "sbr_pkg.sv", rtl / "sbr_ram_1p.sv", rtl / "sbr_ram_1r1w.sv",
                  rtl / "sbr_fifo_1r1w.sv", rtl / "sbr_free_list.sv", rtl / "sbr_park_dir.sv",
-                 rtl / "sbr_group_table.sv",
-                 rtl / "sbr_slot_alloc.sv", here / "tb_slot_alloc.sv"],
+                 rtl / "sbr_group_table.sv", rtl / "sbr_alloc_lookup.sv", rtl / "sbr_alloc_decide.sv",
+                 rtl / "sbr_alloc_pool.sv", rtl / "sbr_slot_alloc.sv", here / "tb_slot_alloc.sv"],
         hdl_toplevel="tb_slot_alloc",
         build_dir=build,
         defines=defines,
