@@ -32,21 +32,23 @@ files() {
 }
 gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/sbr.f" | tr '\n' ' ')
 
-# Clock and reset pins below the top are left unmatched. They only alias the
-# unit's own ports, and eqy chains matched aliases of one net in an order that
-# can differ between the two designs, which fails partitions that are equal.
+# Only one name is kept per net, because eqy takes a parent wire and the
+# submodule port on it as two separate partition inputs. Clock and reset pins
+# below the top are left unmatched: eqy chains matched aliases of one net in
+# an order that can differ between the two designs, which fails partitions
+# that are equal.
 cat > "$work/$unit.eqy" << CFG
 [gold]
 read_slang $defines $gold_files --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [gate]
 read_slang $defines $(files "$root/rtl") --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [match *]
 gold-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
