@@ -9,6 +9,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 # ----------------------------------------------------------------------------
@@ -260,7 +261,11 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        dut.rst_n.value = 0
+        # Clock and reset are written before the simulator's first evaluation,
+        # because a clock that starts from a random 1 gives a rising edge that
+        # samples random state
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(0)
         dut.init_done.value = 0
         dut.push_valid.value = 0
         dut.push_words.value = 0
