@@ -35,18 +35,20 @@ gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/
 # Clock and reset pins below the top are left unmatched. They only alias the
 # unit's own ports, and eqy chains matched aliases of one net in an order that
 # can differ between the two designs, which fails partitions that are equal.
+# Data nets meet the same hazard where a moved submodule port keeps the name of
+# the wire it connects, so every net is left with one name (opt_clean -purge).
 cat > "$work/$unit.eqy" << CFG
 [gold]
 read_slang $defines $gold_files --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [gate]
 read_slang $defines $(files "$root/rtl") --top $unit
 prep -flatten -top $unit
 memory_map
-opt_clean
+opt_clean -purge
 
 [match *]
 gold-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
