@@ -26,6 +26,9 @@ rtl/sbr_notify_queue.sv
 rtl/sbr_reliability.sv
 rtl/sbr_cmd_park.sv
 rtl/sbr_cmd_walker.sv
+rtl/sbr_cmd_queue.sv
+rtl/sbr_cmd_contexts.sv
+rtl/sbr_cmd_compl.sv
 rtl/sbr_cmd_engine.sv
 rtl/sbr_accum_lanes.sv
 rtl/sbr_replay_read.sv

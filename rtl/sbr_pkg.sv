@@ -665,6 +665,53 @@ package sbr_pkg;
 
   typedef logic [CMD_WORDS*32-1:0] cmd_words_t;
 
+  localparam int CMD_PARK_COUNT_W = $clog2(CMD_PARK_DEPTH + 1);
+
+  // Command as the engine keeps it
+  typedef struct packed {
+    cmd_e                 opcode;
+    logic [TAG_W-1:0]     tag;
+    logic [GROUP_W-1:0]   group;
+    group_cfg_t           cfg;
+    logic [QUOTA_W-1:0]   quota;
+    logic [BARRIER_W-1:0] barrier;
+  } cmd_entry_t;
+
+  typedef struct packed {
+    logic                           bad_group;
+    logic [HDR_GROUP_W-GROUP_W-1:0] group_high;
+    cmd_entry_t                     cmd;
+  } cmd_queue_entry_t;
+
+  // Command context
+  typedef enum logic [2:0] {
+    CX_FREE      = 3'd0,
+    CX_ISSUE     = 3'd1,
+    CX_WAIT_RSP  = 3'd2,
+    CX_WAIT_IDLE = 3'd3,
+    CX_WALK_Q    = 3'd4,
+    CX_WALK      = 3'd5,
+    CX_WAIT_ZERO = 3'd6,
+    CX_DONE      = 3'd7
+  } cmd_phase_e;
+
+  typedef struct packed {
+    cmd_phase_e                  phase;
+    cmd_entry_t                  cmd;
+    cmd_op_e                     co;
+    walk_e                       walk;
+    status_e                     status;
+    logic                        idle_seen;
+    logic                        abort_pending;
+    logic [TAG_W-1:0]            abort_tag;
+    logic [BARRIER_W-1:0]        abort_barrier;
+    logic                        barrier_met;
+    logic                        victim_valid;
+    cmd_e                        victim_opcode;
+    logic [TAG_W-1:0]            victim_tag;
+    logic [CMD_PARK_COUNT_W-1:0] doomed;
+  } cmd_ctx_t;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================

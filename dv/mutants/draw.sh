@@ -29,7 +29,8 @@ test_for() {
     sbr_secded_enc|sbr_secded_dec) echo "dv/unit/secded" ;;
     sbr_slot_alloc|sbr_free_list) echo "dv/unit/slot_alloc" ;;
     sbr_tracker) echo "dv/unit/tracker" ;;
-    sbr_cmd_engine|sbr_cmd_park|sbr_cmd_walker) echo "dv/unit/cmd_engine" ;;
+    sbr_cmd_engine|sbr_cmd_queue|sbr_cmd_contexts|sbr_cmd_compl|sbr_cmd_park|sbr_cmd_walker)
+      echo "dv/unit/cmd_engine" ;;
     sbr_regs|sbr_counters|sbr_event_queue|sbr_op_issue|sbr_group_table) echo "dv/tests_top/test_commands.py" ;;
     sbr_reliability|sbr_copy_queue|sbr_notify_queue) echo "dv/tests_top/test_reliability.py" ;;
     sbr_ingress|sbr_ingress_rows) echo "dv/tests_top/test_drops.py" ;;

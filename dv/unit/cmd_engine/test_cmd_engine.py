@@ -402,13 +402,13 @@ class Bench:
         waiting = [c for c in self.pushed if (c.group & GROUP_MASK, c.tag) not in done]
         engine = self.dut.u_dut
         for i in range(16):
-            raw = engine.ctx_q[i].value
+            raw = engine.u_contexts.ctx_q[i].value
             width = len(raw)
             value = raw.to_unsigned()
             if value >> (width - 3):
                 self.dut._log.info("ctx %d phase %d raw %x", i, value >> (width - 3), value)
         self.dut._log.info("park count %s owed %s compl %s op_valid %s", engine.park_count.value,
-                           engine.owed_q.value, engine.compl_count.value, self.dut.op_valid.value)
+                           engine.u_queue.owed_q.value, engine.compl_count.value, self.dut.op_valid.value)
         raise AssertionError(f"timeout; waiting {waiting[:6]}, to push {len(self.to_push)}, "
                              f"used {dict(self.stage_a.used)}, state {dict(self.stage_a.state)}")
 
@@ -882,7 +882,8 @@ def run_build(name):
     defines = BUILDS[name]
     sources = [root / "rtl" / f for f in ("sbr_pkg.sv", "sbr_fifo.sv", "sbr_rr_arbiter.sv",
                                           "sbr_cmd_park.sv", "sbr_cmd_walker.sv",
-                                          "sbr_cmd_engine.sv")]
+                                          "sbr_cmd_queue.sv", "sbr_cmd_contexts.sv",
+                                          "sbr_cmd_compl.sv", "sbr_cmd_engine.sv")]
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
         sources=sources + [here / "sbr_cmd_engine_tb.sv"],
