@@ -617,6 +617,35 @@ module sbr_alloc_formal
       (32'(u_alloc.u_free_list.available) ==
        32'(u_alloc.u_free_list.free_count) + 32'(hold_count));
 
+  // Heads of the free list. A slot stored in the RAM keeps all four head
+  // places filled or fetching except in the cycle after a pop, and pops
+  // come two cycles apart, so a double pop always leaves two heads.
+  logic list_pop_q;
+  logic list_heads;
+  logic heads_ready;
+  int   head_places;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_pop_q <= 1'b0;
+    end else begin
+      list_pop_q <= u_alloc.u_free_list.pop;
+    end
+  end
+
+  assign head_places = 32'(u_alloc.u_free_list.head_count) + 32'(u_alloc.u_free_list.fetch_q);
+
+  assign list_heads = !(u_alloc.u_free_list.pop && list_pop_q) &&
+      (!u_alloc.u_free_list.pop || u_alloc.u_free_list.head_valid) &&
+      (!u_alloc.u_free_list.pop_second ||
+       (u_alloc.u_free_list.pop && u_alloc.u_free_list.second_valid)) &&
+      (!u_alloc.u_free_list.fetch_q || (32'(u_alloc.u_free_list.head_count) >= 2)) &&
+      ((u_alloc.u_free_list.stored == '0) || (head_places >= 3)) &&
+      ((u_alloc.u_free_list.stored == '0) || list_pop_q || (head_places == HeadDepth));
+
+  assign heads_ready = 32'(u_alloc.u_free_list.head_count) >=
+      ((32'(u_alloc.u_free_list.free_count) < 2) ? 32'(u_alloc.u_free_list.free_count) : 2);
+
   assign fifo_counts =
       (32'(u_alloc.u_park_dir.u_drain_fifo.count) <= CFG.SLOTS) &&
       (SlotBits'(u_alloc.u_park_dir.u_drain_fifo.wr_ptr -
@@ -874,6 +903,8 @@ module sbr_alloc_formal
       p_alloc_was_free : assert (!alloc || !owner_valid[head_slot]);
       p_slot_partition : assert (slot_partition);
       p_list_counts : assert (list_counts);
+      p_list_heads : assert (list_heads);
+      p_heads_ready : assert (heads_ready);
       p_fifo_counts : assert (fifo_counts);
       p_conservation : assert (conservation);
       p_stale_release : assert (!stale_release_decide || stale_release_quiet);
@@ -921,13 +952,6 @@ module sbr_alloc_formal
       c_prel : cover (prel_exec);
       c_drain_entry : cover (flight_entry_dec);
       c_drain_chunk : cover (flight_chunk_dec);
-`ifdef SBR_FORMAL_HEADS
-      c_heads_short :
-      cover (!u_alloc.u_free_list.fetch_q &&
-             (32'(u_alloc.u_free_list.head_count) <
-              ((32'(u_alloc.u_free_list.free_count) < 2) ?
-               32'(u_alloc.u_free_list.free_count) : 2)));
-`endif
     end
   end
 
@@ -950,6 +974,12 @@ module sbr_alloc_formal
 
   a_list_counts :
   assert property (@(posedge clk) disable iff (!rst_n) list_counts);
+
+  a_list_heads :
+  assert property (@(posedge clk) disable iff (!rst_n) list_heads);
+
+  a_heads_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_ready);
 
   a_fifo_counts :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_counts);
