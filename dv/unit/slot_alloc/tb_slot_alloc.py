@@ -958,6 +958,56 @@ async def co_open_park_room(dut):
 
 
 @cocotb.test()
+async def co_open_park_heads_refill(dut):
+    """Three open-parks take two slots each while one free slot waits behind the heads and
+    released slots return between them, and a fourth open-park still finds both slots."""
+    bench = await start(dut)
+    slots = bench.p["slots"]
+    cfg = await bench.create(1, epoch=3, window_log2=2, children=4, quota=slots, child_order=1)
+
+    # Pool down to five free slots, nothing in quarantine
+    wlog = bench.p["max_window"].bit_length() - 1
+    fillers = []
+    while len(bench.model.free) > 5:
+        group = 6 + len(fillers)
+        filler = await bench.create(group, epoch=3, window_log2=wlog, quota=slots)
+        fillers.append(group)
+        for seq in range(2 << wlog):
+            if len(bench.model.free) > 5:
+                assert (await bench.issue(hdr_op(group, seq, filler.epoch))).alloc_new
+    await bench.settle()
+    assert bench.model.counts()[:2] == (5, 0)
+
+    # Three releases two cycles apart leave quarantine one cycle after the
+    # decide cycles of the first three open-parks, so each returns between two
+    # double takes
+    released = []
+    for seq in range(3):
+        exp = await bench.release_chunk(fillers[0], seq)
+        released.append(bench.last_issue)
+        assert exp.release is not None
+    issued = []
+    for seq in range(10, 13):
+        gap = 10 if seq == 10 else 2
+        exp = await bench.issue(hdr_op(1, seq, cfg.epoch, child=3), gap=gap)
+        issued.append(bench.last_issue)
+        assert exp.verdict == CV_OPEN_PARK and exp.alloc_new and exp.park_valid
+    assert [cycle - released[0] for cycle in released + issued] == [0, 2, 4, 14, 16, 18]
+
+    # One slot left and the third release joining it, so two are free past
+    # quarantine in the next decide cycle and child 3 opens its chunk and parks
+    assert len(bench.model.free) == 1 and len(bench.model.held) == 1
+    used = bench.model.groups[1].used
+    exp = await bench.issue(hdr_op(1, 13, cfg.epoch, child=3), gap=2)
+    assert bench.last_issue - released[0] == 20
+    assert exp.drop == 0 and exp.verdict == CV_OPEN_PARK
+    assert exp.alloc_new and exp.park_valid and exp.park_slot != exp.slot
+    assert bench.model.groups[1].used == used + 2 and not bench.model.free
+    await bench.settle()
+    bench.check_counts()
+
+
+@cocotb.test()
 async def co_release_drains(dut):
     """Aborted chunks with parked entries drain one entry per cycle, then the group goes idle."""
     bench = await start(dut)
