@@ -768,7 +768,7 @@ module sbr_alloc_formal
   assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.own.slot : ref_slot;
   assign dir_ref = u_alloc.dir_op_q.target.slot[SlotBits-1:0];
 
-  logic [13:0] stage_terms;
+  logic [19:0] stage_terms;
 
   // Map row, directory row and used count of the op in its decide cycle
   assign stage_terms[0] =
@@ -844,6 +844,35 @@ module sbr_alloc_formal
       (32'(u_alloc.group_q) < CFG.GROUPS) && (32'(u_alloc.usage_fwd_group) < CFG.GROUPS) &&
       (!u_alloc.usage_fwd_valid ||
        (u_alloc.usage_fwd == usage_row[u_alloc.usage_fwd_group[GroupBits-1:0]]));
+
+  // A stale release reaches its decide cycle with the generation check failed
+  assign stage_terms[14] = !stale_release_decide ||
+      (u_alloc.dec_op && (u_alloc.op_q.kind == OK_RELEASE) && !u_alloc.ref_gen_match_q);
+
+  // A command in its decide cycle that read its group FREE finds it empty,
+  // although its own write may already have changed the state
+  assign stage_terms[15] = !(u_alloc.dec_op && (u_alloc.state_q == GS_FREE)) ||
+      (group_used[decide_group] == '0);
+
+  // A create passed in its directory cycle read its group FREE
+  assign stage_terms[16] = !u_alloc.usage_clear || (u_alloc.state_q == GS_FREE);
+
+  // A generation check passed in the directory cycle still holds
+  assign stage_terms[17] = !(u_alloc.dec_op &&
+      (u_alloc.op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL}) && u_alloc.ref_gen_match_q) ||
+      (slot_gen[ref_slot] == u_alloc.op_q.target.gen);
+
+  // Map RAM output of the op in its directory cycle
+  assign stage_terms[18] =
+      !(u_alloc.dir_op && (u_alloc.dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
+      (u_alloc.map_rdata == u_alloc.u_map_ram.mem[u_alloc.dir_map_addr]);
+
+  // A header that passed its group checks found the group ACTIVE or DRAINING
+  assign stage_terms[19] = (!(u_alloc.dir_op && (u_alloc.dir_op_q.kind == OK_HDR) &&
+      (u_alloc.dir_hdr_drop == DROP_NONE)) ||
+      (u_alloc.dir_state inside {GS_ACTIVE, GS_DRAINING})) &&
+      (!(u_alloc.dec_op && (u_alloc.op_q.kind == OK_HDR) && (u_alloc.hdr_drop_q == DROP_NONE)) ||
+       (u_alloc.state_q inside {GS_ACTIVE, GS_DRAINING}));
 
   assign stage_rows = &stage_terms;
 
