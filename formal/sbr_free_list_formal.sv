@@ -1,0 +1,178 @@
+// ============================================================================
+// sbr_free_list_formal.sv : head refill harness for the free list
+// ============================================================================
+
+module sbr_free_list_formal
+  import sbr_pkg::*;
+#(
+    parameter sbr_cfg_t CFG = SBR_CFG
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fill_request,
+    input logic                         release_request,
+    input logic [$clog2(CFG.SLOTS)-1:0] slot,
+    input logic                         pop_request,
+    input logic                         second_request
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int SlotBits = $clog2(CFG.SLOTS);
+  localparam int CountW = $clog2(CFG.SLOTS + 1);
+  localparam int Stages = QUARANTINE_CYCLES - 1;
+  localparam int HeadDepth = 4;
+
+  // ==========================================================================
+  // Stage A rules
+  // ==========================================================================
+
+  // Stage A fills the list only in the sweep, when nothing is released, pops
+  // only in a decide cycle (two cycles apart) and only heads it sees, and
+  // never holds more than SLOTS slots in the list and quarantine. A request
+  // that breaks this becomes an idle cycle.
+  logic              fill_valid;
+  logic              release_valid;
+  logic              pop;
+  logic              pop_second;
+  logic              head_valid;
+  logic              second_valid;
+  logic              pop_q;
+  logic [CountW-1:0] available;
+  logic              room;
+  logic              last_stage;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SlotBits-1:0] head_slot;
+  logic [SlotBits-1:0] second_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign last_stage = u_list.hold_valid[Stages-1];
+  assign room = 32'(available) < CFG.SLOTS;
+  assign release_valid = release_request && room;
+  assign fill_valid = fill_request && room && !release_request && !last_stage &&
+      (u_list.hold_valid == '0);
+  assign pop = pop_request && head_valid && !pop_q;
+  assign pop_second = pop && second_request && second_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= pop;
+    end
+  end
+
+  sbr_free_list #(
+      .CFG(CFG)
+  ) u_list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_valid   (fill_valid),
+      .fill_slot    (slot),
+      .release_valid(release_valid),
+      .release_slot (slot),
+      .pop          (pop),
+      .pop_second   (pop_second),
+      .head_valid   (head_valid),
+      .head_slot    (head_slot),
+      .second_valid (second_valid),
+      .second_slot  (second_slot),
+      .available    (available)
+  );
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic [CountW-1:0] hold_count;
+  int                head_places;
+  logic              list_counts;
+  logic              list_heads;
+  logic              heads_ready;
+
+  always_comb begin
+    hold_count = '0;
+    for (int j = 0; j < Stages; j++) begin
+      hold_count = hold_count + CountW'(u_list.hold_valid[j]);
+    end
+  end
+
+  assign head_places = 32'(u_list.head_count) + 32'(u_list.fetch_q);
+
+  assign list_counts = (32'(u_list.stored) <= CFG.SLOTS) &&
+      (SlotBits'(u_list.wr_ptr - u_list.rd_ptr) == SlotBits'(u_list.stored)) &&
+      (32'(u_list.free_count) == 32'(u_list.stored) + head_places) &&
+      (head_places <= HeadDepth) &&
+      (32'(available) == 32'(u_list.free_count) + 32'(hold_count)) &&
+      (32'(available) <= CFG.SLOTS);
+
+  assign list_heads = (!u_list.fetch_q || (32'(u_list.head_count) >= 2)) &&
+      ((u_list.stored == '0) || (head_places >= 3)) &&
+      ((u_list.stored == '0) || pop_q || (head_places == HeadDepth));
+
+  assign heads_ready = 32'(u_list.head_count) >=
+      ((32'(u_list.free_count) < 2) ? 32'(u_list.free_count) : 2);
+
+`ifdef FORMAL
+
+  // --------------------------------------------------------------------------
+  // Immediate form for the formal flow
+  // --------------------------------------------------------------------------
+  // Reset held in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_list_counts : assert (list_counts);
+      p_list_heads : assert (list_heads);
+      p_heads_ready : assert (heads_ready);
+    end
+  end
+
+  // An arriving slot joins the heads beside a fetched word, and a double pop
+  // follows it
+  logic joined_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q <= 1'b0;
+    end else begin
+      joined_q <= u_list.fetch_q && u_list.bypass;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_join_beside_fetch : cover (joined_q && pop_second && (u_list.stored == '0));
+    end
+  end
+
+`else
+
+  // --------------------------------------------------------------------------
+  // Concurrent form for simulation
+  // --------------------------------------------------------------------------
+  a_list_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) list_counts);
+
+  a_list_heads :
+  assert property (@(posedge clk) disable iff (!rst_n) list_heads);
+
+  a_heads_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_ready);
+
+`endif
+
+endmodule
