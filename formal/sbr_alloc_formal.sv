@@ -619,6 +619,35 @@ module sbr_alloc_formal
       (32'(u_alloc.u_pool.u_free_list.available) ==
        32'(u_alloc.u_pool.u_free_list.free_count) + 32'(hold_count));
 
+  // Heads of the free list. A slot stored in the RAM keeps all four head
+  // places filled or fetching except in the cycle after a pop, and pops
+  // come two cycles apart, so a double pop always leaves two heads.
+  logic list_pop_q;
+  logic list_heads;
+  logic heads_ready;
+  int   head_places;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_pop_q <= 1'b0;
+    end else begin
+      list_pop_q <= u_alloc.u_pool.u_free_list.pop;
+    end
+  end
+
+  assign head_places = 32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q);
+
+  assign list_heads = !(u_alloc.u_pool.u_free_list.pop && list_pop_q) &&
+      (!u_alloc.u_pool.u_free_list.pop || u_alloc.u_pool.u_free_list.head_valid) &&
+      (!u_alloc.u_pool.u_free_list.pop_second ||
+       (u_alloc.u_pool.u_free_list.pop && u_alloc.u_pool.u_free_list.second_valid)) &&
+      (!u_alloc.u_pool.u_free_list.fetch_q || (32'(u_alloc.u_pool.u_free_list.head_count) >= 2)) &&
+      ((u_alloc.u_pool.u_free_list.stored == '0) || (head_places >= 3)) &&
+      ((u_alloc.u_pool.u_free_list.stored == '0) || list_pop_q || (head_places == HeadDepth));
+
+  assign heads_ready = 32'(u_alloc.u_pool.u_free_list.head_count) >=
+      ((32'(u_alloc.u_pool.u_free_list.free_count) < 2) ? 32'(u_alloc.u_pool.u_free_list.free_count) : 2);
+
   assign fifo_counts =
       (32'(u_alloc.u_park_dir.u_drain_fifo.count) <= CFG.SLOTS) &&
       (SlotBits'(u_alloc.u_park_dir.u_drain_fifo.wr_ptr -
@@ -744,7 +773,7 @@ module sbr_alloc_formal
   assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.u_decide.own.slot : ref_slot;
   assign dir_ref = u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0];
 
-  logic [13:0] stage_terms;
+  logic [19:0] stage_terms;
 
   // Map row, directory row and used count of the op in its decide cycle
   assign stage_terms[0] =
@@ -826,6 +855,35 @@ module sbr_alloc_formal
       (!u_alloc.u_pool.usage_fwd_valid ||
        (u_alloc.u_pool.usage_fwd == usage_row[u_alloc.u_pool.usage_fwd_group[GroupBits-1:0]]));
 
+  // A stale release reaches its decide cycle with the generation check failed
+  assign stage_terms[14] = !stale_release_decide ||
+      (u_alloc.dec_op && (u_alloc.op_q.kind == OK_RELEASE) && !u_alloc.ref_gen_match_q);
+
+  // A command in its decide cycle that read its group FREE finds it empty,
+  // although its own write may already have changed the state
+  assign stage_terms[15] = !(u_alloc.dec_op && (u_alloc.state_q == GS_FREE)) ||
+      (group_used[decide_group] == '0);
+
+  // A create passed in its directory cycle read its group FREE
+  assign stage_terms[16] = !u_alloc.u_decide.usage_clear || (u_alloc.state_q == GS_FREE);
+
+  // A generation check passed in the directory cycle still holds
+  assign stage_terms[17] = !(u_alloc.dec_op &&
+      (u_alloc.op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL}) && u_alloc.ref_gen_match_q) ||
+      (slot_gen[ref_slot] == u_alloc.op_q.target.gen);
+
+  // Map RAM output of the op in its directory cycle
+  assign stage_terms[18] =
+      !(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
+      (u_alloc.u_lookup.map_rdata == u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr]);
+
+  // A header that passed its group checks found the group ACTIVE or DRAINING
+  assign stage_terms[19] = (!(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_HDR) &&
+      (u_alloc.u_lookup.dir_hdr_drop == DROP_NONE)) ||
+      (u_alloc.u_lookup.dir_state inside {GS_ACTIVE, GS_DRAINING})) &&
+      (!(u_alloc.dec_op && (u_alloc.op_q.kind == OK_HDR) && (u_alloc.hdr_drop_q == DROP_NONE)) ||
+       (u_alloc.state_q inside {GS_ACTIVE, GS_DRAINING}));
+
   assign stage_rows = &stage_terms;
 
 `ifdef SBR_FORMAL_NORMAL
@@ -885,6 +943,8 @@ module sbr_alloc_formal
       p_alloc_was_free : assert (!alloc || !owner_valid[head_slot]);
       p_slot_partition : assert (slot_partition);
       p_list_counts : assert (list_counts);
+      p_list_heads : assert (list_heads);
+      p_heads_ready : assert (heads_ready);
       p_fifo_counts : assert (fifo_counts);
       p_conservation : assert (conservation);
       p_stale_release : assert (!stale_release_decide || stale_release_quiet);
@@ -933,13 +993,6 @@ module sbr_alloc_formal
       c_prel : cover (prel_exec);
       c_drain_entry : cover (flight_entry_dec);
       c_drain_chunk : cover (flight_chunk_dec);
-`ifdef SBR_FORMAL_HEADS
-      c_heads_short :
-      cover (!u_alloc.u_pool.u_free_list.fetch_q &&
-             (32'(u_alloc.u_pool.u_free_list.head_count) <
-              ((32'(u_alloc.u_pool.u_free_list.free_count) < 2) ?
-               32'(u_alloc.u_pool.u_free_list.free_count) : 2)));
-`endif
     end
   end
 
@@ -962,6 +1015,12 @@ module sbr_alloc_formal
 
   a_list_counts :
   assert property (@(posedge clk) disable iff (!rst_n) list_counts);
+
+  a_list_heads :
+  assert property (@(posedge clk) disable iff (!rst_n) list_heads);
+
+  a_heads_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_ready);
 
   a_fifo_counts :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_counts);
