@@ -40,7 +40,7 @@ run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id
   local log=$copy.log
-  local start result status
+  local start result
   start=$(date +%s)
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -72,6 +72,21 @@ PY
     return
   fi
 
+  result=$(run_test "$copy" "$test" "$log")
+  if [ "$result" = survived ] && printf '%s\n' $waived | grep -qx "$id"; then
+    result=waived
+  elif [ "$result" = killed ] && printf '%s\n' $waived | grep -qx "$id"; then
+    result=killed-but-waived
+  fi
+  finish_row "$id" "$file:$line" "$result" "$start"
+}
+
+# Result of one test on a copy: survived when it passes, killed when a check fails.
+# Further arguments go to top_row.py.
+run_test() {
+  local copy=$1 test=$2 log=$3
+  local top_args=("${@:4}")
+  local result status
   case $test in
     dv/mutants/equiv.sh*)
       # The proof reads the row itself and works on the unchanged tree
@@ -84,12 +99,13 @@ PY
       esac
       ;;
     *.sby)
-      local sby_dir sby_file
+      local sby_dir sby_file sby_work
       sby_dir=$(dirname "$copy/$test")
       sby_file=$(basename "$test")
-      (cd "$sby_dir" && timeout "$row_limit" sby -f "$sby_file" -d "$copy/sby" bmc) >> "$log" 2>&1
+      sby_work=$copy/sby_${sby_file%.sby}
+      (cd "$sby_dir" && timeout "$row_limit" sby -f "$sby_file" -d "$sby_work" bmc) >> "$log" 2>&1
       status=$?
-      case $status:$(cat "$copy/sby/status" 2> /dev/null | cut -d' ' -f1) in
+      case $status:$(cat "$sby_work/status" 2> /dev/null | cut -d' ' -f1) in
         *:FAIL) result=killed ;;
         0:PASS) result=survived ;;
         124:*) result=timeout ;;
@@ -102,7 +118,7 @@ PY
       case $module in *::*) filter=${module#*::} ;; esac
       module=${module%%::*}
       module=${module%.py}
-      timeout "$row_limit" python3 dv/mutants/top_row.py "$copy" "$module" $filter >> "$log" 2>&1
+      timeout "$row_limit" python3 dv/mutants/top_row.py "$copy" "$module" $filter "${top_args[@]}" >> "$log" 2>&1
       result=$(outcome $?)
       ;;
     dv/unit/*)
@@ -117,12 +133,7 @@ PY
       result=not-run
       ;;
   esac
-  if [ "$result" = survived ] && printf '%s\n' $waived | grep -qx "$id"; then
-    result=waived
-  elif [ "$result" = killed ] && printf '%s\n' $waived | grep -qx "$id"; then
-    result=killed-but-waived
-  fi
-  finish_row "$id" "$file:$line" "$result" "$start"
+  echo "$result"
 }
 
 # Exit status of a simulation run: 1 is a failing check
@@ -142,30 +153,101 @@ finish_row() {
 }
 
 # ----------------------------------------------------------------------------
+# Selected rows
+# ----------------------------------------------------------------------------
+
+# Top-level rows take longest, so they start first
+ordered=$(awk -F'\t' 'NR > 1 && NF && $6 ~ /^dv\/tests_top\//' "$table"
+  awk -F'\t' 'NR > 1 && NF && $6 !~ /^dv\/tests_top\//' "$table")
+if [ $# -gt 0 ]; then
+  ordered=$(printf '%s\n' "$ordered" | awk -F'\t' -v ids="$*" 'BEGIN {split(ids, list, " "); for (i in list) want[list[i]]}
+                                                               $1 in want')
+fi
+selected=$(printf '%s\n' "$ordered" | grep -c .)
+if [ "$selected" -eq 0 ] || { [ $# -gt 0 ] && [ "$selected" -ne $# ]; }; then
+  echo "mutants: $selected rows matched"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Baseline: each test of the selected rows on the unchanged tree
+# ----------------------------------------------------------------------------
+
+# A test that fails on the product would count every row on it as killed, so no
+# row runs unless each test passes here first. An eqy proof compares against the
+# unchanged tree itself and has no baseline.
+base=$work/baseline
+baselines=$work/baseline.tsv
+rm -rf "$base"
+mkdir -p "$base"
+cp -r rtl dv "$base"/
+: > "$baselines"
+tests=$(printf '%s\n' "$ordered" | cut -f6 | grep -v '^dv/mutants/equiv\.sh' | sort -u)
+top_tests=$(grep '^dv/tests_top/' <<< "$tests")
+other_tests=$(grep -v '^dv/tests_top/' <<< "$tests")
+
+base_test() {
+  local test=$1 log
+  log=$base/$(tr -c 'A-Za-z0-9.\n' _ <<< "${test#dv/}").log
+  local result
+  result=$(run_test "$base" "$test" "$log" "${@:2}")
+  case $result in
+    survived) result=pass ;;
+    killed) result=failed ;;
+    timeout) result="timed out" ;;
+    *) result="did not run" ;;
+  esac
+  printf '%s\t%s\t%s\n' "$test" "$result" "$log" >> "$baselines"
+  printf 'mutants: baseline %s %s\n' "$test" "$result"
+}
+
+echo "mutants: baseline of $(grep -c . <<< "$tests") tests on $cores cores"
+begin=$(date +%s)
+
+# Unit tests and proofs one at a time, because the tests of one unit folder share a build
+(
+  while read -r test; do
+    [ -n "$test" ] && base_test "$test"
+  done <<< "$other_tests"
+) &
+
+# One unchanged small build, then its tests side by side
+if [ -n "$top_tests" ]; then
+  if timeout "$row_limit" python3 dv/mutants/top_row.py "$base" --jobs "$jobs" > "$base/build.log" 2>&1; then
+    while read -r test; do
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        wait -n
+      done
+      base_test "$test" --run "$(tr -c 'A-Za-z0-9\n' _ <<< "${test#dv/tests_top/}")" --prebuilt &
+    done <<< "$top_tests"
+  else
+    printf '%s\t%s\t%s\n' "the small build" "did not build" "$base/build.log" >> "$baselines"
+  fi
+fi
+wait
+
+ran=$(grep -c . "$baselines")
+echo "mutants: baseline in $(($(date +%s) - begin)) s"
+if [ "$ran" -ne "$(grep -c . <<< "$tests")" ] || awk -F'\t' '$2 != "pass" {bad = 1} END {exit !bad}' "$baselines"; then
+  awk -F'\t' '$2 != "pass" {printf "mutants: FAIL: %s %s on the unchanged tree, see %s\n", $1, $2, $3}' "$baselines"
+  echo "mutants: FAIL: $ran of $(grep -c . <<< "$tests") baseline tests recorded, and no row was run"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
 # Every selected row
 # ----------------------------------------------------------------------------
 
 printf 'id\tline\tresult\tseconds\n' > "$results"
 echo "mutants: $jobs rows at once on $cores cores"
 begin=$(date +%s)
-selected=0
-# Top-level rows take longest, so they start first
-ordered=$(awk -F'\t' 'NR > 1 && NF && $6 ~ /^dv\/tests_top\//' "$table"
-  awk -F'\t' 'NR > 1 && NF && $6 !~ /^dv\/tests_top\//' "$table")
 while IFS=$'\t' read -r id file line old new test; do
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-  selected=$((selected + 1))
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
   run_row "$id" "$file" "$line" "$old" "$new" "$test" &
 done <<< "$ordered"
 wait
-
-if [ "$selected" -eq 0 ] || { [ $# -gt 0 ] && [ "$selected" -ne $# ]; }; then
-  echo "mutants: $selected rows matched"
-  exit 1
-fi
 
 # ----------------------------------------------------------------------------
 # Summary

@@ -5,6 +5,7 @@
 import argparse
 import os
 import sys
+import traceback
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -15,10 +16,23 @@ PASSED       = 0
 CHECK_FAILED = 1
 NOT_RUN      = 2
 
+
+# Python ends an uncaught exception with status 1, which run.sh would read as a kill
+def crashed(kind, value, trace):
+    traceback.print_exception(kind, value, trace)
+    sys.stdout.flush()
+    sys.stderr.flush()
+    os._exit(NOT_RUN)
+
+
+sys.excepthook = crashed
+
 parser = argparse.ArgumentParser()
 parser.add_argument("root", type=Path)
-parser.add_argument("module")
+parser.add_argument("module", nargs="?")
 parser.add_argument("filter", nargs="?")
+parser.add_argument("--run", default="run")
+parser.add_argument("--prebuilt", action="store_true")
 parser.add_argument("--opt", default=os.environ.get("SBR_MUTANT_OPT", "-O3"))
 parser.add_argument("--cflags", default=os.environ.get("SBR_MUTANT_CFLAGS", ""))
 parser.add_argument("--jobs", type=int, default=1)
@@ -30,7 +44,7 @@ import test_top  # noqa: E402  (the copy's own build settings)
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
 build_dir = root / "build" / "row"
-test_dir = build_dir / "run"
+test_dir = build_dir / args.run
 test_dir.mkdir(parents=True, exist_ok=True)
 results = test_dir / "results.xml"
 results.unlink(missing_ok=True)
@@ -42,25 +56,30 @@ build_args = [arg for arg in test_top.BUILD_ARGS if not arg.startswith("-O")] + 
 if args.cflags:
     build_args += ["-CFLAGS", args.cflags]
 
+# Without a module the build is made for later runs with --prebuilt
 simulator = cocotb_runner.get_runner("verilator")
 try:
-    simulator.build(
-        sources=test_top.sources(),
-        hdl_toplevel="sbr_top",
-        defines=defines,
-        includes=[str(root / "rtl")],
-        build_args=build_args,
-        build_dir=str(build_dir),
-        timescale=("1ns", "1ps"),
-        log_file=str(build_dir / "build.log"),
-    )
+    if not args.prebuilt:
+        simulator.build(
+            sources=test_top.sources(),
+            hdl_toplevel="sbr_top",
+            defines=defines,
+            includes=[str(root / "rtl")],
+            build_args=build_args,
+            build_dir=str(build_dir),
+            timescale=("1ns", "1ps"),
+            log_file=str(build_dir / "build.log"),
+        )
 except Exception as error:
     print(f"build failed: {error}")
     sys.exit(NOT_RUN)
+if args.module is None:
+    sys.exit(PASSED)
 
 try:
     simulator.test(
         hdl_toplevel="sbr_top",
+        hdl_toplevel_lang="verilog",
         test_module=args.module,
         build_dir=str(build_dir),
         test_dir=str(test_dir),
