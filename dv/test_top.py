@@ -2,12 +2,15 @@
 # test_top.py : builds sbr_top under Verilator and runs the top-level tests
 # ============================================================================
 
+import heapq
+import itertools
 import os
 import sys
 import threading
 import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 from xml.etree import ElementTree
 from pathlib import Path
 
@@ -108,18 +111,80 @@ PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 
-MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
+# Long cases run in simulations of their own, side by side with the rest of their module.
+# Each group below is one simulation wherever a build's plan holds its cases, and the
+# module's other cases stay together in one simulation. The groups start in this order,
+# longest first at the default build, ahead of the whole modules.
+SPLITS = [
+    ("test_traffic",     ["FullRate"]),
+    ("test_fp8",         ["RandomFraming"]),
+    ("test_traffic",     ["FullRateFp8"]),
+    ("test_child_order", ["IntMinMax", "Duplicates", "NoSlot"]),
+    ("test_child_order", ["FpOrdersRoot", "FpOrdersInner"]),
+    ("test_fp8",         ["OpsFormatsRoot", "OpsFormatsInner", "Lengths"]),
+    ("test_traffic",     ["ChildOrderRate"]),
+    ("test_traffic",     ["ReverseOrderRate"]),
+    ("test_traffic",     ["RandomOrderRate"]),
+]
 
-# SBR_ONLY=build-module[,build-module] limits a run to those cases (mutant runs)
+
+class Run:
+    """One simulation: a build, a module and the cases it runs.
+
+    cases is None for every case of the module but those in excluded. A split group is
+    named after its cases, and the rest of the module after the module.
+    """
+
+    def __init__(self, name, module, cases, excluded=(), group=False):
+        self.name = name
+        self.module = module
+        self.cases = cases
+        self.excluded = sorted(excluded)
+        self.label = f"{module}-{'-'.join(cases)}" if group else module
+
+    @property
+    def id(self):
+        return f"{self.name}-{self.label}"
+
+    @property
+    def directory(self):
+        return BUILD / self.name / "runs" / self.label
+
+    def pattern(self):
+        if self.cases is not None:
+            return r"\.(%s)$" % "|".join(self.cases)
+        if self.excluded:
+            return r"^(?!.*\.(%s)$)" % "|".join(self.excluded)
+        return None
+
+
+def module_runs(name, module):
+    """The simulations of one module on one build: each split group, then the rest."""
+    wanted = PLANS[name][module]
+    groups = []
+    for split_module, group in SPLITS:
+        cases = [case for case in group if wanted is None or case in wanted]
+        if split_module == module and cases:
+            groups.append(cases)
+    split = {case for group in groups for case in group}
+    if wanted is None:
+        rest = [Run(name, module, None, split)]
+    else:
+        cases = [case for case in wanted if case not in split]
+        rest = [Run(name, module, cases, split)] if cases else []
+    return rest + [Run(name, module, group, group=True) for group in groups]
+
+
+MODULES = {name: [m for m in ALL_MODULES if m in PLANS[name]] for name in BUILDS}
+RUNS = {name: [run for module in MODULES[name] for run in module_runs(name, module)]
+        for name in BUILDS}
+
+# SBR_ONLY=build-module[,build-module] limits a run to those modules, and
+# build-module-Case to one split simulation
 ONLY = [case for case in os.environ.get("SBR_ONLY", "").split(",") if case]
 if ONLY:
-    MODULES = {name: [m for m in modules if f"{name}-{m}" in ONLY]
-               for name, modules in MODULES.items()}
-
-
-def pattern(name, module):
-    tests = PLANS[name][module]
-    return None if tests is None else r"\.(%s)$" % "|".join(tests)
+    RUNS = {name: [run for run in runs if run.id in ONLY or f"{name}-{run.module}" in ONLY]
+            for name, runs in RUNS.items()}
 
 
 SEEDS = {"full": 1201, "small": 3407}
@@ -161,8 +226,38 @@ def parallel_builds(campaigns):
     return side_by_side, max(1, CORES // side_by_side)
 
 
-# One simulation per core, across all builds
-_slots = threading.BoundedSemaphore(CORES)
+class CorePool:
+    """Cores handed out in order of priority, lowest first.
+
+    A build holds one core per compile job and a simulation holds one, so builds and
+    simulations together never ask for more than CORES.
+    """
+
+    def __init__(self, cores):
+        self.free = cores
+        self.waiting = []
+        self.tickets = itertools.count()
+        self.condition = threading.Condition()
+
+    @contextmanager
+    def hold(self, priority, count=1):
+        count = min(count, CORES)
+        with self.condition:
+            ticket = (priority, next(self.tickets))
+            heapq.heappush(self.waiting, ticket)
+            self.condition.wait_for(lambda: self.waiting[0] == ticket and self.free >= count)
+            heapq.heappop(self.waiting)
+            self.free -= count
+            self.condition.notify_all()
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
+
+
+_cores = CorePool(CORES)
 
 BUILD_ARGS = [
     "--assert",
@@ -204,16 +299,16 @@ def build(name):
     )
 
 
-def run(name, module):
-    directory = BUILD / name
-    defines = " ".join(f"{key}={value}" for key, value in BUILDS[name].items())
-    test_dir = directory / "runs" / module
+def simulate(run):
+    directory = BUILD / run.name
+    defines = " ".join(f"{key}={value}" for key, value in BUILDS[run.name].items())
+    test_dir = run.directory
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     for stale in (results, test_dir / "coverage.dat"):
         if stale.exists():
             stale.unlink()
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed(name)}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed(run.name)}"]
     if COVERAGE:
         plusargs.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
     runner = get_runner("verilator")
@@ -221,29 +316,29 @@ def run(name, module):
         runner.test(
             hdl_toplevel="sbr_top",
             hdl_toplevel_lang="verilog",
-            test_module=module,
+            test_module=run.module,
             build_dir=str(directory),
             test_dir=str(test_dir),
-            seed=seed(name),
+            seed=seed(run.name),
             plusargs=plusargs,
             extra_env={
                 "SBR_DEFINES": defines,
-                "SBR_BUILD": name,
+                "SBR_BUILD": run.name,
                 "PYTHONWARNINGS": "ignore::DeprecationWarning",
             },
             timescale=("1ns", "1ps"),
             results_xml=str(results),
             log_file=str(test_dir / "sim.log"),
-            test_filter=pattern(name, module),
+            test_filter=run.pattern(),
         )
     except SystemExit:
         # Under pytest the runner exits on a failing test; the results file tells which
         pass
     total, failed = get_results(results)
     names, failures = case_names(results)
-    wanted = PLANS[name][module]
-    missing = sorted(set(wanted) - set(names)) if wanted is not None else []
-    return total, failed, failures, missing
+    ran_excluded = sorted(set(run.excluded) & set(names))
+    missing = sorted(set(run.cases) - set(names)) if run.cases is not None else []
+    return total, failed, failures, missing, ran_excluded
 
 
 def case_names(results):
@@ -254,32 +349,41 @@ def case_names(results):
     return [case.get("name") for case in cases], failures
 
 
-def timed_run(name, module, times):
-    with _slots:
+# Split groups start in the order of the table, then whole modules in build table order
+def priority(run):
+    rank = len(SPLITS)
+    if run.label != run.module:
+        rank = next(index for index, (module, group) in enumerate(SPLITS)
+                    if module == run.module and set(run.cases) <= set(group))
+    return (1, rank, list(BUILDS).index(run.name))
+
+
+def timed_run(run, times):
+    with _cores.hold(priority(run)):
         start = time.monotonic()
-        outcome = run(name, module)
-        times.append(f"{module}\t{time.monotonic() - start:.0f}")
+        outcome = simulate(run)
+        times.append(f"{run.label}\t{time.monotonic() - start:.0f}")
         return outcome
 
 
-def campaign(name, jobs):
-    """Build once, then run the modules of the build side by side, timing each step."""
+def campaign(name, jobs, memory):
+    """Build once, then run the simulations of the build side by side, timing each step."""
     lines = [f"cores\t{CORES}", f"compile jobs\t{jobs}", "step\twall s"]
-    start = time.monotonic()
     try:
-        build(name)
+        with memory, _cores.hold((0, list(BUILDS).index(name)), jobs):
+            start = time.monotonic()
+            build(name)
     except Exception as error:
-        return {module: error for module in MODULES[name]}
+        return {run.id: error for run in RUNS[name]}
     lines.append(f"build\t{time.monotonic() - start:.0f}")
-    with ThreadPoolExecutor(max_workers=len(MODULES[name])) as pool:
-        futures = {module: pool.submit(timed_run, name, module, lines)
-                   for module in MODULES[name]}
+    with ThreadPoolExecutor(max_workers=len(RUNS[name])) as pool:
+        futures = {run.id: pool.submit(timed_run, run, lines) for run in RUNS[name]}
     outcome = {}
-    for module, future in futures.items():
+    for key, future in futures.items():
         try:
-            outcome[module] = future.result()
+            outcome[key] = future.result()
         except Exception as error:
-            outcome[module] = error
+            outcome[key] = error
     (BUILD / name / "times.tsv").write_text("\n".join(lines) + "\n")
     return outcome
 
@@ -288,32 +392,34 @@ _lock = threading.Lock()
 _futures = {}
 
 
-def result(name, module):
+def result(run):
     with _lock:
         if not _futures:
-            # Builds start in table order, so the longest campaigns head the table
-            names = [build_name for build_name in BUILDS if MODULES[build_name]]
+            names = [build_name for build_name in BUILDS if RUNS[build_name]]
             side_by_side, jobs = parallel_builds(len(names))
             cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
-            executor = ThreadPoolExecutor(max_workers=side_by_side)
+            memory = threading.BoundedSemaphore(side_by_side)
+            executor = ThreadPoolExecutor(max_workers=len(names))
             for build_name in names:
-                _futures[build_name] = executor.submit(campaign, build_name, jobs)
-    return _futures[name].result()[module]
+                _futures[build_name] = executor.submit(campaign, build_name, jobs, memory)
+    return _futures[run.name].result()[run.id]
 
 
-CASES = [(name, module) for name in BUILDS for module in MODULES[name]]
+CASES = [run for name in BUILDS for run in RUNS[name]]
 
 
-@pytest.mark.parametrize("name, module", CASES, ids=[f"{n}-{m}" for n, m in CASES])
-def test_top(name, module):
-    outcome = result(name, module)
-    log = BUILD / name / "runs" / module / "sim.log"
+@pytest.mark.parametrize("run", CASES, ids=[run.id for run in CASES])
+def test_top(run):
+    outcome = result(run)
+    log = run.directory / "sim.log"
+    where = f"{run.label} ({run.name} build)"
     if isinstance(outcome, Exception):
-        raise AssertionError(f"{module} ({name} build) did not run: {outcome}; see {log}")
-    total, failed, names, missing = outcome
-    assert total > 0, f"{module} ran no test"
-    assert not missing, f"{module} ({name} build) has no test {', '.join(missing)}"
-    assert failed == 0, (f"{failed} of {total} tests failed in {module} ({name} build): "
+        raise AssertionError(f"{where} did not run: {outcome}; see {log}")
+    total, failed, names, missing, ran_excluded = outcome
+    assert total > 0, f"{where} ran no test"
+    assert not missing, f"{where} has no test {', '.join(missing)}"
+    assert not ran_excluded, f"{where} ran {', '.join(ran_excluded)}, which run on their own"
+    assert failed == 0, (f"{failed} of {total} tests failed in {where}: "
                          f"{', '.join(names)}; see {log}")
 
 

@@ -15,7 +15,7 @@ ROOT = DV.parent
 
 os.environ["SBR_COVERAGE"] = "1"
 sys.path.insert(0, str(DV))
-from test_top import BUILD, MODULES  # noqa: E402
+from test_top import BUILD, RUNS  # noqa: E402
 
 TARGET = 90.0
 WAIVERS = COVER / "waivers.tsv"
@@ -160,9 +160,9 @@ def waiver_map(waivers):
 def data_files():
     files = []
     missing = []
-    for name, modules in MODULES.items():
-        for module in modules:
-            path = BUILD / name / "runs" / module / "coverage.dat"
+    for runs in RUNS.values():
+        for run in runs:
+            path = run.directory / "coverage.dat"
             (files if path.exists() else missing).append(path)
     if missing:
         raise CoverageError("no coverage data from " + ", ".join(str(path) for path in missing))
