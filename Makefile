@@ -46,8 +46,17 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Test: unit and top-level cocotb tests
 # ----------------------------------------------------------------------------
 
+# The unit testbenches run one after another beside the top-level runner, so
+# they never wait for its longest simulation. Their output follows its own.
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+	@mkdir -p $(BUILD); \
+	$(PYTHON) -m pytest -q -p no:cacheprovider --ignore=dv/test_top.py dv > $(BUILD)/unit_tests.log 2>&1 & \
+	units=$$!; \
+	status=0; \
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/test_top.py || status=1; \
+	wait $$units || status=1; \
+	cat $(BUILD)/unit_tests.log; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Coverage: the same tests with the top level built for line, branch and cover
