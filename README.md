@@ -117,22 +117,27 @@ WidestGroup and WidestGroupLoss.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build |
-| `make test` | unit and top-level cocotb tests (`python3 -m pytest dv`) |
+| `make test` | unit and top-level cocotb tests (`python3 -m pytest dv/test_top.py`, with the unit and model tests of `dv` in a second pytest run beside it) |
 | `make coverage` | `make test` with the top level built for line, branch and cover-point coverage; fails below 90% line or branch coverage of `rtl/`, on a missed cover point or on a failing test |
 | `make elab` | Yosys reads the whole design on every build and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs and the same properties as SVA in Verilator |
-| `make mutants` | every mutant row against its own test, side by side (`make mutants-all` is the same) |
+| `make formal` | SymbiYosys proofs and the same properties as SVA in Verilator, side by side |
+| `make mutants` | every mutant row against its own test, side by side, once each test has passed on the unchanged tree (`make mutants-all` is the same) |
 | `make model` | the Murphi protocol models under rumur (outside CI) |
 | `make synth` | full-size ORFS synthesis on ASAP7 and a slow-corner timing check (outside CI) |
 | `make pnr` | ORFS layout of every unit of `sbr_top`, with sign-off checks and one report (outside CI) |
 | `make gate` | the synthesized netlist of the smallest build in Icarus: reset from unknown state and one main-path test (outside CI) |
 
 CI runs `.ci/run`, which installs the Python packages of
-`dv/requirements.txt` and runs `make lint`, `make elab`, `make coverage`
-(which runs `make test` once, with coverage on), `make formal` and
-`make mutants`. The top-level runner builds side by side as many builds as
-the cores and memory allow (2 GB each) and runs one simulation per core;
-`SBR_CORES` overrides the core count.
+`dv/requirements.txt` and runs `make lint` and `make elab` in one parallel
+make, then `make coverage` (which runs `make test` once, with coverage on),
+and then `make formal` beside `make mutants`. The mutant rows run at a lower
+priority, because the proofs have wall-clock limits of their own. The
+top-level runner builds side by side as many builds as the cores and memory
+allow (2 GB each), and a build holds one core per compile job and a
+simulation one core, so the two never ask for more than the core count. The
+longest cases run in simulations of their own and start first (`SPLITS` in
+`dv/test_top.py`). `SBR_CORES` overrides the core count of the runner and of
+`make formal`.
 
 ## Measured results
 
