@@ -114,7 +114,7 @@ PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 # Long cases run in simulations of their own, side by side with the rest of their module.
 # Each group below is one simulation wherever a build's plan holds its cases, and the
 # module's other cases stay together in one simulation. The groups start in this order,
-# longest first at the default build, ahead of the whole modules.
+# ahead of the whole modules, because each takes several minutes at the default build.
 SPLITS = [
     ("test_traffic",     ["FullRate"]),
     ("test_fp8",         ["RandomFraming"]),
