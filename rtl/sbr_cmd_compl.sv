@@ -35,13 +35,13 @@ module sbr_cmd_compl
     output logic [CMD_CONTEXTS-1:0] grant_doomed,
 
     // Parking buffer
-    output logic       [GROUP_W-1:0] park_look_group,
-    input  logic                     park_hit,
+    output logic       [     GROUP_W-1:0] park_look_group,
+    input  logic       [CMD_CONTEXTS-1:0] park_owned,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the tag and opcode of a doomed command are read here
-    input  cmd_entry_t               park_entry,
+    input  cmd_entry_t                    park_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                     park_take,
+    output logic                          park_take,
 
     // Software pop
     output logic                                     compl_valid,
@@ -67,7 +67,6 @@ module sbr_cmd_compl
   logic                compl_full;
   logic                compl_empty;
   logic                compl_pushed_q;
-  logic                grant_handoff;
 
   always_comb begin
     for (int i = 0; i < Contexts; i++) begin
@@ -106,9 +105,35 @@ module sbr_cmd_compl
   end
 
   // Winner's word
+  // The grant has at most one bit set, so every requester's word is built
+  // from its own state and the words are ORed together. A chain of priority
+  // muxes here sat on the slowest path of the unit.
+  compl_t                ctx_word      [Contexts];
+  logic   [Contexts-1:0] handoff_ready;
+
   always_comb begin
-    push_word     = '0;
-    grant_handoff = 1'b0;
+    for (int i = 0; i < Contexts; i++) begin
+      ctx_word[i]       = '0;
+      ctx_word[i].group = HDR_GROUP_W'(ctx_q[i].cmd.group);
+      if (ctx_q[i].victim_valid) begin
+        ctx_word[i].tag    = ctx_q[i].victim_tag;
+        ctx_word[i].opcode = ctx_q[i].victim_opcode;
+        ctx_word[i].status = ST_ABORTED;
+      end else if (own_ready_q[i]) begin
+        ctx_word[i].tag    = ctx_q[i].cmd.tag;
+        ctx_word[i].opcode = ctx_q[i].cmd.opcode;
+        ctx_word[i].status = ctx_q[i].status;
+      end else begin
+        ctx_word[i].tag    = park_entry.tag;
+        ctx_word[i].opcode = park_entry.opcode;
+        ctx_word[i].status = ST_ABORTED;
+      end
+      handoff_ready[i] = !ctx_q[i].victim_valid && own_ready_q[i] && !ctx_q[i].abort_pending;
+    end
+  end
+
+  always_comb begin
+    push_word = '0;
     if (compl_grant[Dispatch]) begin
       push_word.group  = {head.group_high, head.cmd.group};
       push_word.tag    = head.cmd.tag;
@@ -116,29 +141,14 @@ module sbr_cmd_compl
       push_word.status = head_status;
     end
     for (int i = 0; i < Contexts; i++) begin
-      if (compl_grant[i]) begin
-        push_word.group = HDR_GROUP_W'(ctx_q[i].cmd.group);
-        if (grant_victim[i]) begin
-          push_word.tag    = ctx_q[i].victim_tag;
-          push_word.opcode = ctx_q[i].victim_opcode;
-          push_word.status = ST_ABORTED;
-        end else if (grant_own[i]) begin
-          push_word.tag    = ctx_q[i].cmd.tag;
-          push_word.opcode = ctx_q[i].cmd.opcode;
-          push_word.status = ctx_q[i].status;
-          grant_handoff    = !ctx_q[i].abort_pending;
-        end else begin
-          push_word.tag    = park_entry.tag;
-          push_word.opcode = park_entry.opcode;
-          push_word.status = ST_ABORTED;
-        end
-      end
+      push_word = push_word | (ctx_word[i] & {$bits(compl_t){compl_grant[i]}});
     end
   end
 
   // Doomed commands leave oldest first; a finished context takes its group's
   // next parked command
-  assign park_take = (grant_doomed != '0) || (grant_handoff && park_hit);
+  assign park_take = ((grant_doomed | (compl_grant[Contexts-1:0] & handoff_ready & park_owned))
+      != '0);
 
   sbr_fifo #(
       .WIDTH($bits(compl_t)),

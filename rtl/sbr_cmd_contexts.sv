@@ -22,7 +22,7 @@ module sbr_cmd_contexts
     input logic                          dispatch_mark,
 
     // Parking buffer
-    input logic                              park_hit,
+    input logic       [    CMD_CONTEXTS-1:0] park_owned,
     input cmd_entry_t                        park_entry,
     input logic       [CMD_PARK_COUNT_W-1:0] park_doom_count,
 
@@ -327,7 +327,7 @@ module sbr_cmd_contexts
             // to the abort
             if (grant_own[i] && ctx_q[i].abort_pending) begin
               ctx_d[i] = abort_takeover(ctx_d[i]);
-            end else if (grant_own[i] && park_hit) begin
+            end else if (grant_own[i] && park_owned[i]) begin
               ctx_d[i].phase       = CX_ISSUE;
               ctx_d[i].cmd         = park_entry;
               ctx_d[i].co          = first_op(park_entry.opcode);

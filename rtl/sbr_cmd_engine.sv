@@ -64,6 +64,7 @@ module sbr_cmd_engine
   logic             [         GROUP_W-1:0] park_look_group;
   logic                                    park_full;
   logic                                    park_hit;
+  logic             [        Contexts-1:0] park_owned;
   logic                                    park_doomed;
   cmd_entry_t                              park_entry;
   logic                                    park_take;
@@ -132,7 +133,7 @@ module sbr_cmd_engine
       .head_match      (head_match),
       .dispatch_start  (dispatch_start),
       .dispatch_mark   (dispatch_mark),
-      .park_hit        (park_hit),
+      .park_owned      (park_owned),
       .park_entry      (park_entry),
       .park_doom_count (park_doom_count),
       .grant_victim    (grant_victim),
@@ -177,6 +178,7 @@ module sbr_cmd_engine
       .look_owner (compl_grant[Contexts-1:0]),
       .look_group (park_look_group),
       .look_hit   (park_hit),
+      .owner_hit  (park_owned),
       .look_doomed(park_doomed),
       .look_entry (park_entry),
       .probe_group(next_group),
@@ -206,7 +208,7 @@ module sbr_cmd_engine
       .grant_own      (grant_own),
       .grant_doomed   (grant_doomed),
       .park_look_group(park_look_group),
-      .park_hit       (park_hit),
+      .park_owned     (park_owned),
       .park_entry     (park_entry),
       .park_take      (park_take),
       .compl_valid    (compl_valid),
@@ -242,6 +244,11 @@ module sbr_cmd_engine
 
   a_exactly_once :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(owed_q) == held_commands);
+
+  // A context hands over on its own hit flag, which must agree with the lookup
+  a_owned_hit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (grant_own != '0) |-> (park_hit == ((grant_own & park_owned) != '0)));
 
   a_doomed_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -23,6 +23,7 @@ module sbr_cmd_park
     input  logic   [         OWNERS-1:0] look_owner,
     input  logic   [        GROUP_W-1:0] look_group,
     output logic                         look_hit,
+    output logic   [         OWNERS-1:0] owner_hit,
     output logic                         look_doomed,
     output entry_t                       look_entry,
     input  logic   [        GROUP_W-1:0] probe_group,
@@ -81,10 +82,16 @@ module sbr_cmd_park
     look_match = '0;
     look_first = '0;
     for (int o = 0; o < OWNERS; o++) begin
-      if (look_owner[o]) begin
-        look_match = look_match | owned[o];
-        look_first = look_first | owned_first[o];
-      end
+      look_match = look_match | (owned[o] & {DEPTH{look_owner[o]}});
+      look_first = look_first | (owned_first[o] & {DEPTH{look_owner[o]}});
+    end
+  end
+
+  // Each owner's own hit comes from registers only, so an owner that is
+  // granted can act on it without waiting for the lookup above.
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
+      owner_hit[o] = (owned[o] != '0);
     end
   end
 
@@ -97,14 +104,13 @@ module sbr_cmd_park
   assign doom_count = CountW'($countones(doom_match));
   assign look_hit   = (look_match != '0);
 
+  // look_first has at most one bit set, so the pick is an AND-OR
   always_comb begin
     look_doomed = 1'b0;
     look_entry  = '0;
     for (int k = 0; k < DEPTH; k++) begin
-      if (look_first[k]) begin
-        look_doomed = doomed_q[k];
-        look_entry  = entry_q[k];
-      end
+      look_doomed = look_doomed | (doomed_q[k] & look_first[k]);
+      look_entry  = look_entry | (entry_q[k] & {$bits(entry_t){look_first[k]}});
     end
   end
 
