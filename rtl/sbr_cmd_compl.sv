@@ -105,9 +105,9 @@ module sbr_cmd_compl
   end
 
   // Winner's word
-  // The grant has at most one bit set, so every requester's word is built
-  // from its own state and the words are ORed together. A chain of priority
-  // muxes here sat on the slowest path of the unit.
+  // Each requester's word is built from its own state and the words are ORed
+  // under the grant, which has at most one bit set. Priority muxes here were
+  // on the slowest path of the unit.
   compl_t                ctx_word      [Contexts];
   logic   [Contexts-1:0] handoff_ready;
 
