@@ -7,8 +7,10 @@
 #   Flattens the unit as the work tree has it and as the revision had it, and
 #   proves the two equivalent with eqy. Registers that moved into a submodule
 #   are matched by their name below the instance (u_name.reg to reg).
-#   SBR_EQUIV_MATCH  file of further [match *] lines, for registers renamed
-#   SBR_EQUIV_JOBS   eqy jobs (default 2)
+#   SBR_EQUIV_MATCH    file of further [match *] lines, for registers renamed
+#   SBR_EQUIV_NOMATCH  file of nomatch lines, read before the name match, for
+#                      nets that must not become partition cuts
+#   SBR_EQUIV_JOBS     eqy jobs (default 2)
 
 set -euo pipefail
 
@@ -53,6 +55,7 @@ opt_clean -purge
 [match *]
 gold-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
 gate-nomatch /^u_[a-z0-9_.]+\\.(clk|rst_n)$/
+$(cat "${SBR_EQUIV_NOMATCH:-/dev/null}")
 final-gold-match *
 gate-match /^u_[a-z0-9_]+\\.(.+)$/ \\1
 $(cat "${SBR_EQUIV_MATCH:-/dev/null}")
