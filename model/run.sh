@@ -7,15 +7,17 @@ set -u
 model_dir=$(cd "$(dirname "$0")" && pwd)
 out=$(dirname "$model_dir")/build/model
 limit=${MODEL_TIMEOUT:-300}
+memory=${MODEL_MEMORY:-3000000}
 passed=0
 failed=0
 selected=("$@")
 mkdir -p "$out"
 
-# check NAME MODEL [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
+# check NAME MODEL EXPECT [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
+# EXPECT is "pass", or the property that the run must violate
 check() {
-  local name=$1 model=$2
-  shift 2
+  local name=$1 model=$2 expect=$3
+  shift 3
   local options=()
   while [ "$1" != "--" ]; do
     options+=("$1")
@@ -42,14 +44,20 @@ check() {
     && cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
     || { echo "FAIL $name: build"; return 1; }
   local start=$SECONDS
-  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  (ulimit -v "$memory" && timeout "$limit" "$out/$name") > "$out/$name.log" 2>&1
   local status=$?
   local seconds=$((SECONDS - start))
   local states
   states=$(grep -oE '[0-9]+ states' "$out/$name.log" | tail -1)
 
-  if [ $status -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+  if [ "$expect" = pass ] && [ $status -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
     echo "PASS $name: $states in $seconds s"
+    return 0
+  fi
+  if [ "$expect" != pass ] && [ $status -ne 124 ] \
+    && { grep -qF "\"$expect\" failed" "$out/$name.log" \
+      || grep -qF ": $expect" "$out/$name.log"; }; then
+    echo "PASS $name: counterexample \"$expect\" after $states in $seconds s"
     return 0
   fi
   if [ $status -eq 124 ]; then
@@ -73,17 +81,47 @@ run() {
   fi
 }
 
-run protocol_root sbr_protocol --pack-state off --
-run protocol_inner sbr_protocol --pack-state off -- \
-  ROOT=0 SKEW=1 AGE=1 ERRORS=0
-run pipeline_commands sbr_pipeline --pack-state off --deadlock-detection off --
-run pipeline_faults sbr_pipeline --pack-state off --deadlock-detection off -- \
-  PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
-run pipeline_child_order sbr_pipeline --pack-state off --deadlock-detection off -- \
-  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3 \
+child_order="CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 SPAWN_DEPTH=3"
+pipeline=(sbr_pipeline pass --pack-state off --deadlock-detection off --)
+
+# pipeline at the RTL's rate, one op every two cycles
+run pipeline_commands "${pipeline[@]}"
+run pipeline_faults "${pipeline[@]}" PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+run pipeline_child_order "${pipeline[@]}" $child_order HDR_SEQS=2 COMMANDS=0 \
+  EXPIRIES=1 ERRORS=1
+run pipeline_child_abort "${pipeline[@]}" $child_order HDR_SEQS=1
+
+# pipeline at one op per cycle, every bypass in place
+run cycle_commands "${pipeline[@]}" ISSUE_GAP=1
+run cycle_faults "${pipeline[@]}" ISSUE_GAP=1 PACKETS=3 COMMANDS=0 EXPIRIES=1 \
+  ERRORS=1
+run cycle_child_order "${pipeline[@]}" ISSUE_GAP=1 $child_order HDR_SEQS=1 \
   COMMANDS=0 EXPIRIES=1 ERRORS=1
-run pipeline_child_abort sbr_pipeline --pack-state off --deadlock-detection off -- \
-  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=1 SPAWN_DEPTH=3
+run cycle_child_abort "${pipeline[@]}" ISSUE_GAP=1 $child_order HDR_SEQS=1
+
+# one op per cycle with one bypass missing, each must fail as listed
+missing() {
+  local name=$1 expect=$2
+  shift 2
+  run "$name" sbr_pipeline "$expect" --pack-state off --deadlock-detection off -- \
+    ISSUE_GAP=1 "$@"
+}
+epoch="an owned slot belongs to its group's active epoch"
+owner="every slot has exactly one owner (free list, quarantine, map copy, directory entry, replay or drain FIFO), the used count of a group counts its owned copies, parked entries and replayed slots, and a slot taken for parking has exactly one parking owner"
+missing missing_cfg "$epoch" BYPASS_CFG=0
+missing missing_state "$epoch" BYPASS_STATE=0
+missing missing_used "$epoch" BYPASS_USED=0
+missing missing_map "$owner" BYPASS_MAP=0
+missing missing_map_far "group created over a used map" BYPASS_MAP=1
+missing missing_dir "$owner" BYPASS_DIR=0 $child_order HDR_SEQS=2 COMMANDS=0 \
+  EXPIRIES=1 ERRORS=1
+missing missing_slot "a slot-state row is written over the write of the op ahead" \
+  BYPASS_SLOT=0 PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+
+# message model
+run protocol_root sbr_protocol pass --pack-state off --
+run protocol_inner sbr_protocol pass --pack-state off -- \
+  ROOT=0 SKEW=1 AGE=1 ERRORS=0
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -23,12 +23,24 @@ const
   PAYLOAD_DEPTH  : 2;
   DECISION_DEPTH : 2;
   PACKETS        : 2;
+  HDR_DEPTH      : 1;    -- accepted headers waiting for issue
   COMMANDS       : 1;    -- 1 software may push modify and abort
   EXPIRIES       : 0;
   ERRORS         : 0;
   WAIT_LIMIT     : 16;   -- cycles a ready op may wait, stall detector
   CHILD_ORDER    : 0;    -- 1 group 0 sums in child order
   REPLAY_CREDITS : 2;    -- decision entries reserved for replays
+
+  -- issue rate and the bypasses of the one-op-per-cycle pipeline
+  ISSUE_GAP      : 2;    -- cycles between issue slots, 1 or 2
+  BYPASS_CFG     : 1;    -- group table configuration row
+  BYPASS_STATE   : 1;    -- group state and active-copy pointer
+  BYPASS_USED    : 1;    -- used count and quota
+  BYPASS_MAP     : 2;    -- window map row, 1 only from the op one cycle ahead
+  BYPASS_DIR     : 1;    -- parking directory row
+  BYPASS_GEN     : 1;    -- generation of a referenced slot
+  BYPASS_SLOT    : 1;    -- tracker slot-state row
+  FREE_REFILL    : 2;    -- free-list heads refilled per cycle
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -47,7 +59,9 @@ type
   phase_t : 0 .. 3;
   used_t  : 0 .. SLOTS;
   wait_t  : 0 .. QUARANTINE;
-  stage_t : enum { G, A, T };
+  -- read and decide cycles of stages G, A (with its directory cycle) and T
+  pos_t   : enum { P_GR, P_GD, P_AR, P_AM, P_AD, P_TR, P_TD };
+  age_t   : 0 .. 3;
 
   cursor_t  : 0 .. CHILDREN;
   credit_t  : 0 .. REPLAY_CREDITS;
@@ -65,30 +79,6 @@ type
 
   -- what a decision does to the fold order of its rows
   order_t : enum { ORD_FOLD, ORD_PARK };
-
-  op_t : record
-    valid    : boolean;
-    kind     : op_kind_t;
-    group    : group_t;
-    seq      : seq_t;
-    child    : child_t;
-    epoch    : epoch_t;
-    cfg      : array [copy_t] of epoch_t;
-    copy     : copy_t;
-    slot     : slot_t;
-    gen      : gen_t;
-    action   : action_t;
-    ack      : boolean;
-    ack_slot : slot_t;
-    ack_gen  : gen_t;
-    verdict  : verdict_t;
-    dup      : boolean;
-    complete : boolean;
-    next     : boolean;
-    park     : boolean;
-    park_slot : slot_t;
-    park_gen : gen_t;
-  end;
 
   group_state_t : enum { GS_FREE, GS_ACTIVE, GS_DRAINING, GS_ABORTING };
 
@@ -154,6 +144,45 @@ type
     park   : array [child_t] of slot_t;
   end;
 
+  -- Rows an op read before the op ahead wrote them.  Kept only for a bypass
+  -- that is switched off, and left undefined otherwise.
+  snap_t : record
+    cfg      : array [copy_t] of epoch_t;
+    state    : group_state_t;
+    ptr      : copy_t;
+    used     : used_t;
+    map      : array [copy_t] of map_copy_t;
+    dir_slot : slot_t;
+    dir      : dir_row_t;
+    gen      : gen_t;
+    slot     : slot_rec_t;
+  end;
+
+  op_t : record
+    valid    : boolean;
+    kind     : op_kind_t;
+    group    : group_t;
+    seq      : seq_t;
+    child    : child_t;
+    epoch    : epoch_t;
+    cfg      : array [copy_t] of epoch_t;
+    copy     : copy_t;
+    slot     : slot_t;
+    gen      : gen_t;
+    action   : action_t;
+    ack      : boolean;
+    ack_slot : slot_t;
+    ack_gen  : gen_t;
+    verdict  : verdict_t;
+    dup      : boolean;
+    complete : boolean;
+    next     : boolean;
+    park     : boolean;
+    park_slot : slot_t;
+    park_gen : gen_t;
+    snap     : snap_t;
+  end;
+
   replay_end_t : record
     park  : boolean;
     slot  : slot_t;
@@ -209,15 +238,15 @@ var
   in_loaded   : boolean;
   in_beat     : 1 .. ROWS;
   packets     : 0 .. PACKETS;
-  hdr_wait    : boolean;
-  hdr_queue   : header_t;
+  hdr_count   : 0 .. HDR_DEPTH;
+  hdr_queue   : array [0 .. HDR_DEPTH - 1] of header_t;
   payload     : array [0 .. PAYLOAD_DEPTH - 1] of row_t;
   pay_count   : 0 .. PAYLOAD_DEPTH;
   decisions   : array [0 .. DECISION_DEPTH + REPLAY_CREDITS - 1] of decision_t;
   dec_count   : 0 .. DECISION_DEPTH + REPLAY_CREDITS;
 
   -- issue and stages
-  stage       : array [stage_t] of op_t;
+  stage       : array [pos_t] of op_t;
   spawn       : array [0 .. SPAWN_DEPTH - 1] of op_t;
   spawn_count : 0 .. SPAWN_DEPTH;
   expire_wait : boolean;
@@ -240,6 +269,8 @@ var
   gen         : array [slot_t] of gen_t;
   free_list   : array [0 .. SLOTS - 1] of slot_t;
   free_count  : 0 .. SLOTS;
+  heads       : 0 .. 2;      -- free-list heads ready, FREE_REFILL < 2 only
+  map_age     : array [group_t] of age_t;   -- BYPASS_MAP = 1 only
   quarantined : array [slot_t] of boolean;
   quar_left   : array [slot_t] of wait_t;
   idle_seen   : boolean;
@@ -403,16 +434,22 @@ begin
   return false;
 end;
 
+-- an op that stage A has decided and stage T has not
+function past_a(s : pos_t) : boolean;
+begin
+  return s = P_TR | s = P_TD;
+end;
+
 -- replays of chunk x from the pending bit to their decision in stage T
 function replays_outstanding(x : slot_t) : 0 .. 4;
 var
   n : 0 .. 4;
 begin
   n := (replay_pending[x] ? 1 : 0);
-  for s : stage_t do
+  for s : pos_t do
     if stage[s].valid then
       if stage[s].kind = OP_REPLAY & stage[s].slot = x then
-        if s != T then
+        if !past_a(s) then
           n := n + 1;
         elsif stage[s].verdict = CV_REPLAY then
           n := n + 1;
@@ -428,7 +465,7 @@ var
   n : 0 .. 3 + DECISION_DEPTH + REPLAY_CREDITS;
 begin
   n := rend_count;
-  for s : stage_t do
+  for s : pos_t do
     if stage[s].valid then
       if stage[s].kind = OP_REPLAY then
         n := n + 1;
@@ -871,8 +908,21 @@ end;
 -- Stage A
 -- ----------------------------------------------------------------------------
 
+-- slots that stage A can take in this cycle
+function free_heads() : 0 .. 2;
+begin
+  if FREE_REFILL >= 2 then
+    return (free_count < 2 ? free_count : 2);
+  end;
+  return heads;
+end;
+
 procedure take_slot(g : group_t; var x : slot_t);
 begin
+  if FREE_REFILL < 2 then
+    assert heads > 0 "slot taken from an empty head";
+    heads := heads - 1;
+  end;
   x := free_list[0];
   for i : 0 .. SLOTS - 1 do
     if i + 1 < free_count then
@@ -977,7 +1027,7 @@ begin
     if c + 1 < n then
       op.next := dir[x].parked[c + 1];
     end;
-  elsif grp[g].used < QUOTA & free_count > 0 then
+  elsif grp[g].used < QUOTA & free_heads() > 0 then
     take_parking(op, x);
     op.verdict := CV_PARK;
     ev[EV_PARK] := true;
@@ -985,6 +1035,8 @@ begin
       ev[EV_PARK_DRAINING] := true;
     end;
   else
+    assert !(grp[g].used < QUOTA & free_count > 0)
+      "a park is refused while a slot is free";
     op.verdict := CV_DROP;
     op.dup     := false;
     ev[EV_NO_SLOT] := true;
@@ -998,7 +1050,7 @@ var
 begin
   g := op.group;
   if !ordered(g) | op.child = 0 then
-    if grp[g].used < QUOTA & free_count > 0 then
+    if grp[g].used < QUOTA & free_heads() > 0 then
       allocate(op);
       if ordered(g) then
         dir[op.slot].cursor := 1;
@@ -1006,13 +1058,18 @@ begin
         op.complete := children(g) = 1;
         op.next     := false;
       end;
+    else
+      assert !(grp[g].used < QUOTA & free_count > 0)
+        "a contribution is refused while a slot is free";
     end;
-  elsif grp[g].used + 2 <= QUOTA & free_count >= 2 then
+  elsif grp[g].used + 2 <= QUOTA & free_heads() >= 2 then
     allocate(op);
     take_parking(op, op.slot);
     op.verdict := CV_OPEN_PARK;
     ev[EV_OPEN_PARK] := true;
   else
+    assert !(grp[g].used + 2 <= QUOTA & free_count >= 2)
+      "an opening park is refused while two slots are free";
     ev[EV_NO_SLOT] := true;
   end;
 end;
@@ -1255,6 +1312,278 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
+-- Reads and bypasses
+-- ----------------------------------------------------------------------------
+
+-- An op reads its rows one cycle (G, T, directory) or two cycles (group row
+-- and map of stage A) before it decides, and the RAM returns the content from
+-- before the writes of the read cycle.  With a bypass on, the op decides on
+-- the row as the ops ahead of it left it.  With a bypass off, it decides on
+-- the row it read, and a row it writes back is that row changed.
+
+function group_op(op : op_t) : boolean;
+begin
+  return op.kind != OP_ACK & op.kind != OP_SENT & op.kind != OP_POISON
+         & op.kind != OP_EXPIRE;
+end;
+
+function slot_ref_op(op : op_t) : boolean;
+begin
+  return op.kind = OP_RELEASE | op.kind = OP_REPLAY | op.kind = OP_PREL;
+end;
+
+-- chunk slot whose directory row the op reads, as the map names it
+function dir_slot_of(op : op_t; var x : slot_t) : boolean;
+var
+  m : map_copy_t;
+begin
+  if op.kind = OP_RELEASE | op.kind = OP_REPLAY then
+    x := op.slot;
+    return true;
+  end;
+  if op.kind = OP_HDR then
+    m := map[op.group][copy_of(op.seq)];
+    if m.state = M_OWNED then
+      x := m.slot;
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function same_copy(a : map_copy_t; b : map_copy_t) : boolean;
+begin
+  if a.state != b.state then
+    return false;
+  end;
+  if a.state = M_OWNED then
+    return a.slot = b.slot & a.lap = b.lap;
+  end;
+  if a.state = M_RELEASED then
+    return a.lap = b.lap;
+  end;
+  return true;
+end;
+
+function same_dir(a : dir_row_t; b : dir_row_t) : boolean;
+begin
+  if a.cursor != b.cursor then
+    return false;
+  end;
+  for c : child_t do
+    if a.parked[c] != b.parked[c] then
+      return false;
+    end;
+    if a.parked[c] then
+      if a.park[c] != b.park[c] then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+function same_slot(a : slot_rec_t; b : slot_rec_t) : boolean;
+begin
+  if isundefined(a.state) | isundefined(b.state) then
+    return isundefined(a.state) & isundefined(b.state);
+  end;
+  if a.state != b.state | a.gen != b.gen | a.group != b.group
+     | a.epoch != b.epoch then
+    return false;
+  end;
+  if isundefined(a.seq) | isundefined(b.seq) then
+    return isundefined(a.seq) & isundefined(b.seq);
+  end;
+  if a.seq != b.seq then
+    return false;
+  end;
+  for c : child_t do
+    if a.bits[c] != b.bits[c] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+-- read cycles
+procedure read_g(var op : op_t);
+begin
+  if BYPASS_CFG = 0 & op.kind = OP_HDR then
+    op.snap.cfg := cfg[op.group];
+  end;
+end;
+
+procedure read_a(var op : op_t);
+begin
+  if !group_op(op) then
+    return;
+  end;
+  if BYPASS_STATE = 0 then
+    op.snap.state := grp[op.group].state;
+    op.snap.ptr   := grp[op.group].ptr;
+  end;
+  if BYPASS_USED = 0 then
+    op.snap.used := grp[op.group].used;
+  end;
+  if BYPASS_MAP < 2 then
+    op.snap.map := map[op.group];
+  end;
+end;
+
+-- The directory address comes from the map row as the op two cycles ahead
+-- left it, which the directory cycle sees.
+procedure read_a_dir(var op : op_t);
+var
+  x : slot_t;
+begin
+  if BYPASS_DIR = 0 & CHILD_ORDER = 1 then
+    if dir_slot_of(op, x) then
+      op.snap.dir_slot := x;
+      op.snap.dir      := dir[x];
+    end;
+  end;
+  if BYPASS_GEN = 0 & slot_ref_op(op) then
+    op.snap.gen := gen[op.slot];
+  end;
+end;
+
+procedure read_t(var op : op_t);
+begin
+  if BYPASS_SLOT = 0 & !isundefined(op.slot) then
+    op.snap.slot := slot[op.slot];
+  end;
+end;
+
+-- decide cycles
+procedure stage_g_view(var op : op_t);
+begin
+  stage_g(op);
+  if BYPASS_CFG = 0 & op.kind = OP_HDR then
+    op.cfg := op.snap.cfg;
+  end;
+end;
+
+procedure stage_a_view(var op : op_t);
+var
+  g         : group_t;
+  x         : slot_t;
+  r         : slot_t;
+  saved     : group_rec_t;
+  view      : group_rec_t;
+  saved_map : array [copy_t] of map_copy_t;
+  map_stale : boolean;
+  dir_stale : boolean;
+  gen_stale : boolean;
+  saved_dir : dir_row_t;
+  saved_gen : gen_t;
+  written   : boolean;
+begin
+  if !group_op(op) | (BYPASS_STATE = 1 & BYPASS_USED = 1 & BYPASS_MAP = 2
+                      & BYPASS_DIR = 1 & BYPASS_GEN = 1) then
+    stage_a(op);
+    undefine op.snap;
+    return;
+  end;
+  g := op.group;
+  saved     := grp[g];
+  saved_map := map[g];
+
+  -- group row and map
+  view := grp[g];
+  if BYPASS_STATE = 0 then
+    view.state := op.snap.state;
+    view.ptr   := op.snap.ptr;
+  end;
+  if BYPASS_USED = 0 then
+    view.used := op.snap.used;
+  end;
+  grp[g] := view;
+  map_stale := BYPASS_MAP = 0 | (BYPASS_MAP = 1 & map_age[g] = 2);
+  if map_stale then
+    map[g] := op.snap.map;
+  end;
+
+  -- directory row and generation
+  dir_stale := false;
+  if BYPASS_DIR = 0 & CHILD_ORDER = 1 & !isundefined(op.snap.dir_slot) then
+    if dir_slot_of(op, x) then
+      if x = op.snap.dir_slot then
+        dir_stale := true;
+        saved_dir := dir[x];
+        dir[x]    := op.snap.dir;
+      end;
+    end;
+  end;
+  gen_stale := false;
+  if BYPASS_GEN = 0 & slot_ref_op(op) then
+    r := op.slot;
+    gen_stale := true;
+    saved_gen := gen[r];
+    gen[r]    := op.snap.gen;
+  end;
+
+  stage_a(op);
+
+  -- a row the op did not change keeps what the ops ahead wrote
+  if grp[g].state = view.state & grp[g].ptr = view.ptr then
+    grp[g].state := saved.state;
+    grp[g].ptr   := saved.ptr;
+  end;
+  if grp[g].used = view.used then
+    grp[g].used := saved.used;
+  end;
+  written := !forall cp : copy_t do same_copy(map[g][cp], saved_map[cp]) end;
+  if map_stale then
+    if forall cp : copy_t do same_copy(map[g][cp], op.snap.map[cp]) end then
+      map[g]  := saved_map;
+      written := false;
+    end;
+  end;
+  if BYPASS_MAP = 1 & written then
+    map_age[g] := 0;
+  end;
+  if dir_stale then
+    if same_dir(dir[x], op.snap.dir) then
+      dir[x] := saved_dir;
+    end;
+  end;
+  if gen_stale then
+    if gen[r] = op.snap.gen then
+      gen[r] := saved_gen;
+    end;
+  end;
+  undefine op.snap;
+end;
+
+procedure stage_t_view(op : op_t);
+var
+  x     : slot_t;
+  saved : slot_rec_t;
+  stale : boolean;
+begin
+  stale := false;
+  if BYPASS_SLOT = 0 & !isundefined(op.slot) then
+    x        := op.slot;
+    saved    := slot[x];
+    slot[x]  := op.snap.slot;
+    stale    := true;
+  end;
+  stage_t_op(op);
+
+  -- A lost ack or child bit shows only as a chunk that never completes,
+  -- which these runs do not check, so the lost write is the failure.
+  if stale then
+    if same_slot(slot[x], op.snap.slot) then
+      slot[x] := saved;
+    else
+      assert same_slot(saved, op.snap.slot)
+        "a slot-state row is written over the write of the op ahead";
+    end;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
 -- Issue
 -- ----------------------------------------------------------------------------
 
@@ -1265,9 +1594,16 @@ begin
          | command = C_ABORT_CLEAR | command = C_FREE | command = C_CREATE;
 end;
 
+-- At one op per cycle the drainer asks for an empty issue slot, because
+-- stage A is otherwise never free for it.
+function drain_gap() : boolean;
+begin
+  return ISSUE_GAP = 1 & drain_count > 0;
+end;
+
 function background_ready() : boolean;
 begin
-  return command_op_ready() | expire_wait;
+  return command_op_ready() | expire_wait | drain_gap();
 end;
 
 procedure take_command_op(var op : op_t);
@@ -1292,7 +1628,7 @@ procedure take_background(var op : op_t);
 begin
   if command_op_ready() then
     take_command_op(op);
-  else
+  elsif expire_wait then
     op := expire_op;
     expire_wait := false;
     undefine expire_op;
@@ -1381,21 +1717,26 @@ begin
     if background_ready() & bg_streak < 3 then
       bg_streak := bg_streak + 1;
     end;
-  elsif background_ready() & (bg_streak = 3 | !hdr_wait) then
+  elsif background_ready() & (bg_streak = 3 | hdr_count = 0) then
     take_background(op);
     bg_streak := 0;
     bg_passed := 0;
     bg_age    := 0;
-  elsif hdr_wait then
+  elsif hdr_count > 0 then
     op.valid := true;
     op.kind  := OP_HDR;
-    op.group := hdr_queue.group;
-    op.seq   := hdr_queue.seq;
-    op.child := hdr_queue.child;
-    op.epoch := hdr_queue.epoch;
-    hdr_wait := false;
+    op.group := hdr_queue[0].group;
+    op.seq   := hdr_queue[0].seq;
+    op.child := hdr_queue[0].child;
+    op.epoch := hdr_queue[0].epoch;
+    for i : 0 .. HDR_DEPTH - 1 do
+      if i + 1 < hdr_count then
+        hdr_queue[i] := hdr_queue[i + 1];
+      end;
+    end;
+    undefine hdr_queue[hdr_count - 1];
+    hdr_count := hdr_count - 1;
     hdr_age  := 0;
-    undefine hdr_queue;
     if background_ready() then
       if bg_streak < 3 then
         bg_streak := bg_streak + 1;
@@ -1667,7 +2008,7 @@ end;
 
 function referenced(x : slot_t) : boolean;
 begin
-  return (exists s : stage_t do op_refers(stage[s], x) end)
+  return (exists s : pos_t do op_refers(stage[s], x) end)
          | (exists i : 0 .. SPAWN_DEPTH - 1 do i < spawn_count & op_refers(spawn[i], x) end)
          | (expire_wait & op_refers(expire_op, x))
          | (exists i : 0 .. DECISION_DEPTH + REPLAY_CREDITS - 1 do
@@ -1707,7 +2048,7 @@ begin
   in_loaded := false;
   undefine in_beat;
   packets   := PACKETS;
-  hdr_wait  := false;
+  hdr_count := 0;
   undefine hdr_queue;
   undefine payload;
   pay_count := 0;
@@ -1718,7 +2059,7 @@ begin
   rend_count := 0;
   rep_row    := 0;
 
-  for s : stage_t do
+  for s : pos_t do
     clear_op(stage[s]);
   end;
   undefine spawn;
@@ -1768,6 +2109,18 @@ begin
   end;
   free_count := SLOTS;
   idle_seen  := false;
+  if FREE_REFILL < 2 then
+    heads := 2;
+  else
+    undefine heads;
+  end;
+  for g : group_t do
+    if BYPASS_MAP = 1 then
+      map_age[g] := 3;
+    else
+      undefine map_age[g];
+    end;
+  end;
 
   for i : 1 .. LATENCY do
     undefine rmw[i];
@@ -1794,18 +2147,18 @@ end;
 -- only around commands.
 ruleset g : group_t; s : 0 .. HDR_SEQS - 1; c : child_t; e : epoch_t do
   rule "ingress takes header"
-    !in_loaded & packets > 0 & !hdr_wait & c < children(g)
+    !in_loaded & packets > 0 & hdr_count < HDR_DEPTH & c < children(g)
     & ((g = 0 & COMMANDS = 1) | e = cfg[g][grp[g].ptr])
   ==>
   begin
     in_loaded := true;
     in_beat   := 1;
     packets   := packets - 1;
-    hdr_wait  := true;
-    hdr_queue.group := g;
-    hdr_queue.seq   := s;
-    hdr_queue.child := c;
-    hdr_queue.epoch := e;
+    hdr_queue[hdr_count].group := g;
+    hdr_queue[hdr_count].seq   := s;
+    hdr_queue[hdr_count].child := c;
+    hdr_queue[hdr_count].epoch := e;
+    hdr_count := hdr_count + 1;
   end;
 end;
 
@@ -1883,9 +2236,13 @@ ruleset valid : boolean; fault : boolean do
       end;
     end;
 
-    -- drainer in the cycles between stage A ops
-    if phase % 2 = 0 then
-      drainer_step();
+    -- free-list heads
+    if FREE_REFILL < 2 then
+      if heads + FREE_REFILL < free_count then
+        heads := (heads + FREE_REFILL < 2 ? heads + FREE_REFILL : 2);
+      else
+        heads := (free_count < 2 ? free_count : 2);
+      end;
     end;
 
     -- command engine waits
@@ -1898,21 +2255,52 @@ ruleset valid : boolean; fault : boolean do
       idle_seen := false;
     end;
 
-    -- op pipeline, one step every two cycles
-    if phase % 2 = 1 then
-      if stage[T].valid then
-        stage_t_op(stage[T]);
-      end;
-      if stage[A].valid then
-        stage_a(stage[A]);
-      end;
-      if stage[G].valid then
-        stage_g(stage[G]);
-      end;
-      stage[T] := stage[A];
-      stage[A] := stage[G];
+    -- op pipeline, reads before the writes of the cycle
+    if stage[P_GR].valid then
+      read_g(stage[P_GR]);
+    end;
+    if stage[P_AR].valid then
+      read_a(stage[P_AR]);
+    end;
+    if stage[P_AM].valid then
+      read_a_dir(stage[P_AM]);
+    end;
+    if stage[P_TR].valid then
+      read_t(stage[P_TR]);
+    end;
+
+    -- decisions, the drainer in a cycle with no op in stage A
+    if stage[P_TD].valid then
+      stage_t_view(stage[P_TD]);
+    end;
+    if stage[P_AD].valid then
+      stage_a_view(stage[P_AD]);
+    else
+      drainer_step();
+    end;
+    if stage[P_GD].valid then
+      stage_g_view(stage[P_GD]);
+    end;
+
+    -- advance, issue every ISSUE_GAP cycles
+    stage[P_TD] := stage[P_TR];
+    stage[P_TR] := stage[P_AD];
+    stage[P_AD] := stage[P_AM];
+    stage[P_AM] := stage[P_AR];
+    stage[P_AR] := stage[P_GD];
+    stage[P_GD] := stage[P_GR];
+    if ISSUE_GAP = 1 | phase % 2 = 1 then
       issue(op);
-      stage[G] := op;
+    else
+      clear_op(op);
+    end;
+    stage[P_GR] := op;
+    if BYPASS_MAP = 1 then
+      for g : group_t do
+        if map_age[g] < 3 then
+          map_age[g] := map_age[g] + 1;
+        end;
+      end;
     end;
 
     -- ingress
@@ -1928,7 +2316,7 @@ ruleset valid : boolean; fault : boolean do
     end;
 
     -- waits for issue
-    if hdr_wait then hdr_age := hdr_age + 1; else hdr_age := 0; end;
+    if hdr_count > 0 then hdr_age := hdr_age + 1; else hdr_age := 0; end;
     if background_ready() then bg_age := bg_age + 1; else bg_age := 0; end;
     if spawn_count > 0 then spawn_age := spawn_age + 1; else spawn_age := 0; end;
 
@@ -2056,13 +2444,13 @@ begin
   -- An accepted replay owns its parking slot from stage A to the execution
   -- of its parking release.  Stage T holds ops already executed by stage A,
   -- while a release in stage G or A is not executed yet.
-  for s : stage_t do
+  for s : pos_t do
     if stage[s].valid then
-      if stage[s].kind = OP_REPLAY & s = T then
+      if stage[s].kind = OP_REPLAY & past_a(s) then
         if stage[s].verdict = CV_REPLAY then
           count_park(l, stage[s].park_slot, stage[s].group);
         end;
-      elsif stage[s].kind = OP_PREL & s != T then
+      elsif stage[s].kind = OP_PREL & !past_a(s) then
         count_park(l, stage[s].slot, stage[s].group);
       end;
     end;
@@ -2127,13 +2515,13 @@ cover "the group was aborted and created again"
   COMMANDS = 0 | (command = C_DONE & grp[0].ptr = 0 & cfg[0][0] = 1);
 
 cover "an abort walk met an owned slot"
-  COMMANDS = 0 | (stage[T].valid & stage[T].kind = OP_WALK_ABORT & stage[T].action = ACT_HIT);
+  COMMANDS = 0 | (stage[P_TD].valid & stage[P_TD].kind = OP_WALK_ABORT & stage[P_TD].action = ACT_HIT);
 
 cover "a poisoned chunk is released"
   ERRORS = 0 | exists x : slot_t do poisoned[x] & quarantined[x] end;
 
 cover "an expiry releases a slot"
-  EXPIRIES = 0 | (stage[T].valid & stage[T].kind = OP_EXPIRE);
+  EXPIRIES = 0 | (stage[P_TD].valid & stage[P_TD].kind = OP_EXPIRE);
 
 -- Spawned ops keep priority over the background share, so the wait of a
 -- background op in cycles grows with the spawned traffic.  The share itself
@@ -2149,10 +2537,10 @@ invariant "a background op is issued in time"                    bg_age < WAIT_L
 
 function quiesce() : boolean;
 begin
-  return !in_loaded & !hdr_wait & pay_count = 0 & dec_count = 0
+  return !in_loaded & hdr_count = 0 & pay_count = 0 & dec_count = 0
          & spawn_count = 0 & rend_count = 0 & replay_out = 0 & !expire_wait
          & drain_count = 0 & b_state = B_IDLE
-         & (forall s : stage_t do !stage[s].valid end)
+         & (forall s : pos_t do !stage[s].valid end)
          & (forall i : 1 .. LATENCY do !rmw[i].valid end)
          & (forall x : slot_t do !quarantined[x] & !replay_pending[x] & !pending[x] end);
 end;
