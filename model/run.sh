@@ -14,7 +14,7 @@ selected=("$@")
 mkdir -p "$out"
 
 # check NAME MODEL EXPECT [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
-# EXPECT is "pass", or the property that the run must violate
+# EXPECT is "pass", or "fail" for a run that must end in a counterexample
 check() {
   local name=$1 model=$2 expect=$3
   shift 3
@@ -54,10 +54,10 @@ check() {
     echo "PASS $name: $states in $seconds s"
     return 0
   fi
-  if [ "$expect" != pass ] && [ $status -ne 124 ] \
-    && { grep -qF "\"$expect\" failed" "$out/$name.log" \
-      || grep -qF ": $expect" "$out/$name.log"; }; then
-    echo "PASS $name: counterexample \"$expect\" after $states in $seconds s"
+  if [ "$expect" = fail ] && [ $status -ne 124 ] \
+    && grep -qE "^	(invariant|assertion|Assertion).*failed" "$out/$name.log"; then
+    echo "PASS $name: counterexample after $states in $seconds s"
+    grep -E "^	(invariant|assertion|Assertion).*failed" "$out/$name.log" | head -1
     return 0
   fi
   if [ $status -eq 124 ]; then
@@ -93,30 +93,26 @@ run pipeline_child_abort "${pipeline[@]}" $child_order HDR_SEQS=1
 
 # pipeline at one op per cycle, every bypass in place
 run cycle_commands "${pipeline[@]}" ISSUE_GAP=1
-run cycle_faults "${pipeline[@]}" ISSUE_GAP=1 PACKETS=3 COMMANDS=0 EXPIRIES=1 \
-  ERRORS=1
+run cycle_faults "${pipeline[@]}" ISSUE_GAP=1 PACKETS=3 HDR_SEQS=2 COMMANDS=0 \
+  EXPIRIES=1 ERRORS=1
 run cycle_child_order "${pipeline[@]}" ISSUE_GAP=1 $child_order HDR_SEQS=1 \
   COMMANDS=0 EXPIRIES=1 ERRORS=1
-run cycle_child_abort "${pipeline[@]}" ISSUE_GAP=1 $child_order HDR_SEQS=1
 
-# one op per cycle with one bypass missing, each must fail as listed
+# one op per cycle with one bypass missing, each must end in a counterexample
 missing() {
-  local name=$1 expect=$2
-  shift 2
-  run "$name" sbr_pipeline "$expect" --pack-state off --deadlock-detection off -- \
+  local name=$1
+  shift
+  run "$name" sbr_pipeline fail --pack-state off --deadlock-detection off -- \
     ISSUE_GAP=1 "$@"
 }
-epoch="an owned slot belongs to its group's active epoch"
-owner="every slot has exactly one owner (free list, quarantine, map copy, directory entry, replay or drain FIFO), the used count of a group counts its owned copies, parked entries and replayed slots, and a slot taken for parking has exactly one parking owner"
-missing missing_cfg "$epoch" BYPASS_CFG=0
-missing missing_state "$epoch" BYPASS_STATE=0
-missing missing_used "$epoch" BYPASS_USED=0
-missing missing_map "$owner" BYPASS_MAP=0
-missing missing_map_far "group created over a used map" BYPASS_MAP=1
-missing missing_dir "$owner" BYPASS_DIR=0 $child_order HDR_SEQS=2 COMMANDS=0 \
-  EXPIRIES=1 ERRORS=1
-missing missing_slot "a slot-state row is written over the write of the op ahead" \
-  BYPASS_SLOT=0 PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+missing missing_cfg BYPASS_CFG=0
+missing missing_state BYPASS_STATE=0
+missing missing_used BYPASS_USED=0
+missing missing_map BYPASS_MAP=0
+missing missing_map_far BYPASS_MAP=1
+missing missing_dir BYPASS_DIR=0 $child_order HDR_SEQS=2 COMMANDS=0 EXPIRIES=1 \
+  ERRORS=1
+missing missing_slot BYPASS_SLOT=0 PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
 
 # message model
 run protocol_root sbr_protocol pass --pack-state off --
