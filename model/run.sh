@@ -7,15 +7,17 @@ set -u
 model_dir=$(cd "$(dirname "$0")" && pwd)
 out=$(dirname "$model_dir")/build/model
 limit=${MODEL_TIMEOUT:-300}
+memory=${MODEL_MEMORY:-3000000}
 passed=0
 failed=0
 selected=("$@")
 mkdir -p "$out"
 
-# check NAME MODEL [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
+# check NAME MODEL EXPECT [RUMUR_OPTION ...] -- [CONSTANT=VALUE ...]
+# EXPECT is "pass", or "fail" for a run that must end in a counterexample
 check() {
-  local name=$1 model=$2
-  shift 2
+  local name=$1 model=$2 expect=$3
+  shift 3
   local options=()
   while [ "$1" != "--" ]; do
     options+=("$1")
@@ -42,14 +44,20 @@ check() {
     && cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread \
     || { echo "FAIL $name: build"; return 1; }
   local start=$SECONDS
-  timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1
+  (ulimit -v "$memory" && timeout "$limit" "$out/$name") > "$out/$name.log" 2>&1
   local status=$?
   local seconds=$((SECONDS - start))
   local states
   states=$(grep -oE '[0-9]+ states' "$out/$name.log" | tail -1)
 
-  if [ $status -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+  if [ "$expect" = pass ] && [ $status -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
     echo "PASS $name: $states in $seconds s"
+    return 0
+  fi
+  if [ "$expect" = fail ] && [ $status -ne 124 ] \
+    && grep -qE "^	(invariant|assertion|Assertion).*failed" "$out/$name.log"; then
+    echo "PASS $name: counterexample after $states in $seconds s"
+    grep -E "^	(invariant|assertion|Assertion).*failed" "$out/$name.log" | head -1
     return 0
   fi
   if [ $status -eq 124 ]; then
@@ -73,17 +81,43 @@ run() {
   fi
 }
 
-run protocol_root sbr_protocol --pack-state off --
-run protocol_inner sbr_protocol --pack-state off -- \
-  ROOT=0 SKEW=1 AGE=1 ERRORS=0
-run pipeline_commands sbr_pipeline --pack-state off --deadlock-detection off --
-run pipeline_faults sbr_pipeline --pack-state off --deadlock-detection off -- \
-  PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
-run pipeline_child_order sbr_pipeline --pack-state off --deadlock-detection off -- \
-  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=2 SPAWN_DEPTH=3 \
+child_order="CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 SPAWN_DEPTH=3"
+pipeline=(sbr_pipeline pass --pack-state off --deadlock-detection off --)
+
+# pipeline at the RTL's rate, one op every two cycles
+run pipeline_commands "${pipeline[@]}"
+run pipeline_faults "${pipeline[@]}" PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+run pipeline_child_order "${pipeline[@]}" $child_order HDR_SEQS=2 COMMANDS=0 \
+  EXPIRIES=1 ERRORS=1
+run pipeline_child_abort "${pipeline[@]}" $child_order HDR_SEQS=1
+
+# pipeline at one op per cycle, every bypass in place
+run cycle_commands "${pipeline[@]}" ISSUE_GAP=1
+run cycle_faults "${pipeline[@]}" ISSUE_GAP=1 PACKETS=3 HDR_SEQS=2 COMMANDS=0 \
+  EXPIRIES=1 ERRORS=1
+run cycle_child_order "${pipeline[@]}" ISSUE_GAP=1 $child_order HDR_SEQS=1 \
   COMMANDS=0 EXPIRIES=1 ERRORS=1
-run pipeline_child_abort sbr_pipeline --pack-state off --deadlock-detection off -- \
-  CHILD_ORDER=1 CHILDREN=3 SLOTS=3 QUOTA=3 PACKETS=3 HDR_SEQS=1 SPAWN_DEPTH=3
+
+# one op per cycle with one bypass missing, each must end in a counterexample
+missing() {
+  local name=$1
+  shift
+  run "$name" sbr_pipeline fail --pack-state off --deadlock-detection off -- \
+    ISSUE_GAP=1 "$@"
+}
+missing missing_cfg BYPASS_CFG=0
+missing missing_state BYPASS_STATE=0
+missing missing_used BYPASS_USED=0
+missing missing_map BYPASS_MAP=0
+missing missing_map_far BYPASS_MAP=1
+missing missing_dir BYPASS_DIR=0 $child_order HDR_SEQS=2 COMMANDS=0 EXPIRIES=1 \
+  ERRORS=1
+missing missing_slot BYPASS_SLOT=0 PACKETS=3 COMMANDS=0 EXPIRIES=1 ERRORS=1
+
+# message model
+run protocol_root sbr_protocol pass --pack-state off --
+run protocol_inner sbr_protocol pass --pack-state off -- \
+  ROOT=0 SKEW=1 AGE=1 ERRORS=0
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]
