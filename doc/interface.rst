@@ -1429,37 +1429,6 @@ Ingress still admits no ninth waiting header in that case. Replays of
 child-order groups also take issue slots ahead of headers, and section 19.6
 gives the bound with them.
 
-15.2  Issue Rate
-----------------
-
-The slot-op pipeline issues at most one op per issue slot, and an issue slot
-is 2 cycles long in this revision. The pipeline is designed so that the issue
-slot can be shortened to one cycle without a change in any outcome at the
-ports: the issue priorities, the background share of one issue slot in four,
-the outcomes of section 15, and the decision in op order, without a stall, of
-ops on one slot, map position or group in consecutive issue slots all stay as
-they are. Only the bounds counted in issue slots change. With one-cycle issue
-slots they are those in the table below, where *P* and *C* are the terms of
-section 19.6.
-
-=================================  ===========================  ===========================
-Bound                              2-cycle issue slot           1-cycle issue slot
-=================================  ===========================  ===========================
-header decision lag (15.1)         105                          57
-header lag with replays (19.6)     203                          106
-replay issue term *I* (19.6)       12                           11
-abort (12.5)                       ``28 x MAX_WINDOW + 44``     ``14 x MAX_WINDOW + 44``
-parked entries in the abort        ``2 x P + 18 x C``           ``4 x P + 10 x C``
-(19.6)
-=================================  ===========================  ===========================
-
-The header lag is 8 waiting headers with 4 ops each (32 cycles), 16 queued
-spawned ops (16 cycles) and the 9-cycle pipeline. In the abort bound every walk
-op waits at most 4 cycles and every release 1 cycle. With one-cycle issue
-slots the drainer has no cycle left free by the ops, so it waits for an empty
-issue slot at the background share, at most 4 cycles for each entry it
-releases and 8 cycles for each row read.
-
 
 16  Reset and Initialization
 ============================
