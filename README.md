@@ -146,7 +146,9 @@ The figures below were measured by `make test`, run by `make coverage` in the
 at the default build unless the row names another, with no egress
 backpressure. Each test prints its figure as a `FIGURE` line in its simulation
 log (`build/cov/<build>/runs/<module>/sim.log`, or `build/dv/...` without
-coverage).
+coverage). A case that runs in a simulation of its own logs to
+`runs/<module>-<case>/sim.log` (for example
+`build/cov/full/runs/test_traffic-FullRate/sim.log`).
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -387,8 +389,10 @@ replay ends without a parking slot. The parking-write wait point was moved
 to the queue head after that run missed it, and the DR-26 expiry case was
 changed after it failed there at the small build (known issues).
 
-`make formal` proves slot ownership of stage A in normal mode without a bound
-and checks the child-order ownership properties (parking slots, replay
+`make formal` proves slot ownership of stage A in normal mode without a bound,
+proves the free list's two heads ready whenever two slots are free (with
+double takes, on the free list alone, for all depths), and checks the
+child-order ownership properties (parking slots, replay
 holders, the drain FIFO, every parking slot released once) by bounded model
 check to 40 cycles from reset, at 8 slots and 4 children (`formal/README.rst`,
 known issues). The Murphi pipeline model gains park, fold, replay, parking
@@ -401,8 +405,18 @@ The `.ci/run` of revision b1c117b, on a clean clone with an empty HOME on
 eight cores, passed 178 pytest cases with the same line and branch figures,
 hit 123 of 123 cover points, passed `make formal`, and of the 40 mutant rows killed 37, proved 2 equivalent and waived 1, in 43 minutes.
 
-Synthesis, layout and the gate-level run have not been repeated for this
-feature (known issues).
+The free list of the revision above could leave two slots free past
+quarantine with one head ready for a cycle, and an opening arrival from a
+child other than 0 decided in that cycle was dropped as NO_SLOT with room in
+the pool and the quota. An arriving slot now joins the heads beside a word
+fetched from the free list's RAM (revision 4aa6e2f), `a_heads_ready` holds
+in every cycle, and the stage A test `co_open_park_heads_refill` reaches the
+state and sees the contribution parked (it fails on the earlier free list).
+`sbr_slot_alloc.sv`, `sbr_accum_ctrl.sv` and `sbr_cmd_engine.sv` were split
+into modules below the size limit, each shown equivalent to the unsplit
+revision by eqy (`syn/split_equiv.sh`, `syn/README.rst` section 7).
+
+SYNTHGATE
 
 ## Known issues
 
@@ -424,11 +438,10 @@ review or a feature not built, with its reason.
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Child-order synthesis and layout | `make synth`, unit synthesis of the changed units, the layouts of the units whose RTL the feature changes (stage A, tracker, op issue, accumulator control, lane, buffer, result builder, command engine, group table, registers and counters) and `make gate` have not been run on the child-order revision, so the feature has no timing, area or gate-level figure. The unit rows of the layout tables stand on the FP8 revision. |
-| Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only. With child-order ops the induction step did not finish within 900 s (bitwuzla and yices at depth 3, abc pdr), so the child-order ownership properties are checked by bounded model check to 40 cycles from reset (`formal/README.rst`). The free list's `a_heads_ready` is false on the free list alone: a cover from reset with stage A's pop and release rules reaches, at cycle 28, two slots free past quarantine with only one head ready, so an opening arrival from a child other than 0 decided then would be dropped as NO_SLOT although two slots are free (its retransmission recovers it). Whether stage A reaches that state was not settled (not reached in 52 cycles), and the assertion is left out of the proof. |
-| Files past the size limit | `sbr_slot_alloc.sv` (about 1,270 lines with assertions) and `sbr_accum_ctrl.sv` (about 1,000) are past the team's limit of about 600 lines of logic, and `sbr_cmd_engine.sv` has about 795 lines of logic. The tracker was split (`sbr_tracker_output.sv`); the other two were not. |
+| Child-order layouts | No unit was laid out on the child-order RTL, so the feature has no layout figure. One op per cycle in the slot-op pipeline and the second stream, which follow, change nearly every unit that child order changes (stage A, tracker, op issue, accumulator control, lanes, buffer, result builder, command engine, group table, registers and counters), so those units are laid out once, at the end of that work. The layout tables keep their FP8 rows with their revisions. |
+| Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only. With child-order ops the induction step did not close: at depth 3 bitwuzla gave no answer in 900 s, and yices and abc pdr did not finish. A further attempt added six pipeline invariants found by depth-1 step counterexamples (yices, 14 to 39 s each), after which yices, bitwuzla and boolector at depth 1, bitwuzla and yices at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 40 cycles from reset, which covers about the first three ops after the initialization sweep (`formal/README.rst` section 4). The normal-mode proof never takes two slots in one op, so the free list's heads are proved with double takes on the free list alone. |
+| Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
-| Mutant runs without a baseline | `dv/mutants/run.sh` does not run a row's test on the unchanged tree first, so a test that fails on the product counts every row on it as killed. The child-order rows were checked against the unchanged tree by hand. |
-| Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. |
+| Later work | One op per cycle in the slot-op pipeline, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model runs at one op per cycle with the bypasses it needs (`model/README.rst` section 5), but not with child-order aborts, whose run did not fit in five minutes, and its bounds at that rate are derived, not timed. |
