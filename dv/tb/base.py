@@ -72,6 +72,14 @@ class SbrTest(uvm_test):
         # flop with an asynchronous reset leaves its random initial state.
         dut.clk.value = Immediate(0)
         dut.rst_n.value = Immediate(1)
+        # The reset synchronizer starts released, so its output falls with rst_n. From
+        # a random 0 it would not fall, and the flops it resets would keep their random
+        # state up to the first clock edge, which a simulator without level-sensitive
+        # reset samples although the hardware holds them in reset.
+        # A netlist has no such hierarchy, and its X start falls with rst_n anyway.
+        sync = getattr(dut, "u_reset_sync", None)
+        if sync is not None:
+            sync.chain.value = Immediate((1 << len(sync.chain)) - 1)
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
         await Timer(PERIOD_NS, unit="ns")

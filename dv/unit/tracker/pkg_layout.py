@@ -40,6 +40,10 @@ def _strip_comments(text):
     return re.sub(r"//[^\n]*", "", text)
 
 
+def _clog2(value):
+    return max(0, (value - 1).bit_length())
+
+
 def _range_width(text, params):
     high, low = text.split(":")
     return eval(high, {}, params) - eval(low, {}, params) + 1
@@ -49,7 +53,7 @@ def load(path=PKG):
     text = _strip_comments(Path(path).read_text())
     params = {}
     for name, expr in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
-        params[name] = eval(expr, {}, params)
+        params[name] = eval(expr.replace("$clog2", "clog2"), {"clog2": _clog2}, params)
 
     types = {}
     for rng, name in re.findall(r"typedef\s+enum\s+logic\s*(\[[^\]]+\])?\s*\{[^}]*\}\s*(\w+);",
