@@ -359,35 +359,34 @@ and the widest group in reverse order, at the `full` and `small` builds.
 `test_review` holds the DR-22 to DR-26 cases at both builds, and
 `test_review_latency` ReplayRunLatency times runs of replays.
 
-The figures below were measured by `make test` on revision ef30882 (`make coverage`) at the
-default build unless the row names another, with 1 KiB BF16 contributions
+The figures below were measured by `make test`, run by `make coverage` in the
+`.ci/run` of revision 5df679d, at the default build unless the row names another, with 1 KiB BF16 contributions
 from 16 children in child-order groups.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Acceptance, child order, 64 groups, window 4 | at least 97% | 100.0% of 69,000 cycles, no park, no drop | `test_traffic` ChildOrderRate |
-| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 34 worst, 34.0 mean, 576 results matched | `test_traffic` ChildOrderRate |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 35 worst, 35.0 mean, 576 results matched | `test_traffic` ChildOrderRate |
 | Contribution beats per cycle, reverse order, 60 groups (quota 17) | at least 97% of the datapath bound of 0.5806 | 0.5748 over the whole run, 99.0% of the bound, 5,400 parks and replays, no drop | `test_traffic` ReverseOrderRate |
-| Latency in that run | specification bound (section 19.6) | 251 worst, 248.9 mean | `test_traffic` ReverseOrderRate |
-| Random order, 60 groups | reported | 0.5997 beats per cycle, 305 worst and 203.8 mean latency | `test_traffic` RandomOrderRate |
+| Latency in that run | specification bound (section 19.6) | 252 worst, 249.9 mean | `test_traffic` ReverseOrderRate |
+| Random order, 60 groups | reported | 0.5997 beats per cycle, 306 worst and 204.8 mean latency | `test_traffic` RandomOrderRate |
 | Latency of an isolated chunk with *k* replays after its last contribution | `80 + 20 k` cycles (specification) | 34, 46, 54, 70, 106 and 170 for *k* = 0, 1, 2, 4, 8 and 15 (9.07 cycles per replay) | `test_review_latency` ReplayRunLatency |
 | Child 0 of 64 reverse-order groups back to back (DR-22) | matched with the model | 7,510 worst latency, 960 parks and replays | `test_review` ReverseFoldBurst |
-| Abort of a group with 120 parked entries in 8 chunks (DR-25) | `492 + 2 P + 18 C` (specification) | 344 cycles against 1,212 | `test_review` ParkedEntriesReleased |
+| Abort of a group with 120 parked entries in 8 chunks (DR-25) | `492 + 2 P + 18 C` (specification) | 344 cycles against 1,340 | `test_review` ParkedEntriesReleased |
 | Header lag, one-row packets with acks, normal groups | 105 cycles (specification, one more than release 1.0 for stage A's extra cycle) | 86 worst, 8 alone | `test_header_lag` |
-| The same traffic at the 512-bit `narrow` build | reported, not held to the targets | child order 43 worst latency; reverse order 0.5438 beats per cycle (99.2% of its bound) and 395 worst latency; random order 0.5754 and 440; 16.0 cycles per replay | the same tests on `narrow` |
+| The same traffic at the 512-bit `narrow` build | reported, not held to the targets | child order 43 worst latency; reverse order 0.5438 beats per cycle (99.2% of its bound) and 395 worst latency; random order 0.5754 and 441; 16.0 cycles per replay | the same tests on `narrow` |
 
 That run passed every child-order test and checked line coverage of `rtl/`
-at 98.78% (730 of 739) and branch coverage at 98.12% (1,147 of 1,169). Of
-its cover points, the 23 of child-order mode include each stage A verdict, a
+at 98.93% (737 of 745) and branch coverage at 97.94% (1,143 of 1,167), with
+123 of 123 cover points hit. Of its cover points, the 23 of child-order mode include each stage A verdict, a
 run of three replays on one chunk, the release of a parking slot after its
 replay and by the drainer, a chunk release that drains, two chunks in the
 drain FIFO, the two-slot opening, a slipped take and the two read offsets
 held at once. Two paths have no cover point because they do not occur: stage
 A never refuses a replay, since a replay is issued only from a pending bit
 that the tracker clears in the step that spawns the chunk's release, so no
-replay ends without a parking slot. The parking-write wait point was moved
-to the queue head after that run missed it, and the DR-26 expiry case was
-changed after it failed there at the small build (known issues).
+replay ends without a parking slot. The DR-26 expiry share is reported
+rather than asserted at the small build (known issues).
 
 `make formal` proves slot ownership of stage A in normal mode without a bound,
 proves the free list's two heads ready whenever two slots are free (with
