@@ -139,6 +139,15 @@ longest cases run in simulations of their own and start first (`SPLITS` in
 `dv/test_top.py`). `SBR_CORES` overrides the core count of the runner and of
 `make formal`.
 
+The `.ci/run` of revision 5df679d passed on a clean clone with an empty HOME
+on six cores (`taskset -c 0-5`, `nproc` gives 6) in 39 minutes (2,360 s):
+lint and elab in 55 s, `make coverage` in 1,132 s, and `make formal` beside
+`make mutants` in 1,172 s. The machine's other two cores ran the same
+`.ci/run` restricted to them at the same time, and two full-size synthesis
+runs and a gate-level simulation shared it at lower priority, so the figures
+are upper bounds for an idle machine. No run on all eight cores was made.
+CI2
+
 ## Measured results
 
 The figures below were measured by `make test`, run by `make coverage` in the
@@ -400,9 +409,11 @@ once, in two new runs (`model/README.rst`). Of the mutant rows, M38 to M41
 were drawn on the feature's lines and are killed, and the rows whose lines
 moved were placed again (`dv/mutants/README.rst`).
 
-The `.ci/run` of revision b1c117b, on a clean clone with an empty HOME on
-eight cores, passed 178 pytest cases with the same line and branch figures,
-hit 123 of 123 cover points, passed `make formal`, and of the 40 mutant rows killed 37, proved 2 equivalent and waived 1, in 43 minutes.
+The `.ci/run` of revision 5df679d, on a clean clone with an empty HOME on six
+cores, passed 65 top-level and 130 unit and model pytest cases with the line
+and branch figures above, hit 123 of 123 cover points, passed `make formal`,
+and of the 40 mutant rows killed 37, proved 2 equivalent and waived 1, each
+row's test having passed on the unchanged tree first.
 
 The free list of the revision above could leave two slots free past
 quarantine with one head ready for a cycle, and an opening arrival from a
@@ -415,7 +426,21 @@ state and sees the contribution parked (it fails on the earlier free list).
 into modules below the size limit, each shown equivalent to the unsplit
 revision by eqy (`syn/split_equiv.sh`, `syn/README.rst` section 7).
 
-SYNTHGATE
+`make synth` at full size passed on revision 2b57394 with 892.4 ps of worst
+setup slack at the slow corner, and every path group keeps at least that
+(990,455 cells and macros before buffering, 727 macros). Its RTL is that of
+the current revision but for the command engine's completion picks, which
+eqy proves equal. Every unit that the feature changed, synthesized alone
+(`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`, at 128 slots and 128 groups,
+and `sbr_accum_lanes` at full size), keeps its worst stage at or below
+1,500 ps, the largest being `sbr_accum_lanes` at 1,448.5 ps. Two units needed
+a change for it: the accumulator registers its lane error flags before
+counting them (1,624.1 ps before), and the command engine picks its
+completion word by one-hot AND-OR selects (1,530.6 ps after its split).
+`make gate` passed on revision 92ece2d (524,420 cells) with a child-order
+group added to the gate-level main path, and its netlist passed again with
+the testbench of revision 5df679d. No unit was laid out on this revision
+(known issues). The details are in `syn/README.rst` section 7.
 
 ## Known issues
 
@@ -430,7 +455,7 @@ review or a feature not built, with its reason.
 | Units above 40,000 cells at the smallest build | `sbr_agg_buffer` (64,662 cells), `sbr_cmd_engine` (57,977) and `sbr_reliability` (42,872 in its layout of the release RTL) stay above the layout size of 40,000 cells at the smallest build. The flops at the buffer's macro pins (a write row per bank, two read words and their flags, each with its load enable) added 23,334 cells to the buffer (smallest build, `syn/synth.sh sbr_agg_buffer` on the release RTL). The other two were laid out whole; `sbr_cmd_engine` took 20.4 GB of the machine's 24 GB in detailed routing. |
 | Buffer banks that span several macros | At the `middle` and `narrow` builds a bank is deeper than one macro, and the RAM wrapper's enable decode and read select sit between the bank flops and the macro pins. The default, `layout` and smallest builds map each bank onto one macro in depth, where every macro pin meets a flop through wires alone. |
 | Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
-| Lane stage at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. With FP8 (`make synth` on revision c65b1a6) the same stage of lane 10 is 1,651.6 ps with 948.4 ps of slack, and `sbr_accum_lanes` alone has 1,417.0 ps. |
+| Stages above 1,500 ps at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. With FP8 (`make synth` on revision c65b1a6) the same stage of lane 10 is 1,651.6 ps with 948.4 ps of slack, and `sbr_accum_lanes` alone has 1,417.0 ps. On the child-order revision (`make synth` on 2b57394) the longest stage is no longer the lane's but stage A's, 1,707.6 ps from its group register through the forwarded used count and the quota check to the slot generation array, with 892.4 ps of slack, and `sbr_slot_alloc` alone at 128 slots has 1,409.5 ps. The lane stage is not among the worst paths reported there. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
