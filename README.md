@@ -146,7 +146,13 @@ lint and elab in 55 s, `make coverage` in 1,132 s, and `make formal` beside
 `.ci/run` restricted to them at the same time, and two full-size synthesis
 runs and a gate-level simulation shared it at lower priority, so the figures
 are upper bounds for an idle machine. No run on all eight cores was made.
-CI2
+The same revision's `.ci/run`, restricted to two cores (`taskset -c 6,7`,
+`nproc` gives 2) on that shared machine, passed lint and elab in 129 s and
+`make coverage` in 3,109 s, and the mutant baseline in 826 s beside
+`make formal`. It was stopped at the end of the working session while the
+mutant rows ran. From the 4,520 row-seconds that the 40 rows took in the
+six-core run, the whole two-core run comes to about 110 minutes on that
+machine (known issues).
 
 ## Measured results
 
@@ -461,6 +467,7 @@ review or a feature not built, with its reason.
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
+| CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Child-order layouts | No unit was laid out on the child-order RTL, so the feature has no layout figure. One op per cycle in the slot-op pipeline and the second stream, which follow, change nearly every unit that child order changes (stage A, tracker, op issue, accumulator control, lanes, buffer, result builder, command engine, group table, registers and counters), so those units are laid out once, at the end of that work. The layout tables keep their FP8 rows with their revisions. |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only. With child-order ops the induction step did not close: at depth 3 bitwuzla gave no answer in 900 s, and yices and abc pdr did not finish. A further attempt added six pipeline invariants found by depth-1 step counterexamples (yices, 14 to 39 s each), after which yices, bitwuzla and boolector at depth 1, bitwuzla and yices at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 40 cycles from reset, which covers about the first three ops after the initialization sweep (`formal/README.rst` section 4). The normal-mode proof never takes two slots in one op, so the free list's heads are proved with double takes on the free list alone. |
