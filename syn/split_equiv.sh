@@ -29,10 +29,10 @@ mkdir -p "$work"
 git -C "$root" archive "$revision" rtl | tar -x -C "$work"
 mv "$work/rtl" "$work/gold"
 
+# Source list of one tree, from its own sbr.f
 files() {
-  sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$1/#" "$root/rtl/sbr.f" | tr '\n' ' '
+  sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$1/#" "$1/sbr.f" | tr '\n' ' '
 }
-gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/sbr.f" | tr '\n' ' ')
 
 # Only one name is kept per net, because eqy takes a parent wire and the
 # submodule port on it as two separate partition inputs. Clock and reset pins
@@ -41,7 +41,7 @@ gold_files=$(sed -e '/^\/\//d' -e '/^$/d' -e "s#^rtl/#$work/gold/#" "$work/gold/
 # that are equal.
 cat > "$work/$unit.eqy" << CFG
 [gold]
-read_slang $defines $gold_files --top $unit
+read_slang $defines $(files "$work/gold") --top $unit
 prep -flatten -top $unit
 memory_map
 opt_clean -purge
