@@ -51,7 +51,7 @@ module sbr_reliability
   localparam int CopyDepth = 16;
   localparam int CopyGroupLimit = 2;
   localparam int NotifyDepth = 32;
-  localparam int EventDepth = 4;
+  localparam int EventDepth = 32;
   localparam int EventPtrW = $clog2(EventDepth);
   localparam int EventCountW = $clog2(EventDepth + 1);
   localparam int EventSources = 3;
@@ -123,25 +123,15 @@ module sbr_reliability
   assign dl_entry.armed    = dl_wr.armed;
   assign dl_entry.deadline = dl_wr.deadline;
 
-  // Tracker writes first; a disarm waits one cycle behind it
-  logic             disarm_pending;
-  logic [SlotW-1:0] disarm_slot;
-  logic [GEN_W-1:0] disarm_gen;
-  logic             disarm_go;
-
-  assign disarm_go = disarm_pending && !dl_wr_valid;
-
+  // The shadow RAM has one write port, and the tracker may write it in every
+  // cycle, so it is the tracker's and the initialization sweep's alone
   always_comb begin
-    shadow_wr_en   = init_busy || dl_wr_valid || disarm_go;
-    shadow_wr_addr = disarm_slot;
-    shadow_wr_data = '0;
+    shadow_wr_en   = init_busy || dl_wr_valid;
+    shadow_wr_addr = dl_slot;
+    shadow_wr_data = dl_entry;
     if (init_busy) begin
       shadow_wr_addr = init_ptr;
-    end else if (dl_wr_valid) begin
-      shadow_wr_addr = dl_slot;
-      shadow_wr_data = dl_entry;
-    end else begin
-      shadow_wr_data.gen = disarm_gen;
+      shadow_wr_data = '0;
     end
   end
 
@@ -169,19 +159,22 @@ module sbr_reliability
   logic             read_valid;
   logic [SlotW-1:0] read_slot;
   logic             read_stale;
+  logic             read_expired;
   logic             found;
   logic             expire_overwritten;
   logic             expire_shown;
   logic             expire_hit;
+  logic             expired_set;
 
-  assign sweep_go = init_done && !expire_valid && !disarm_pending;
+  assign sweep_go = init_done && !expire_valid;
   assign shadow_rd_en = sweep_go;
   assign shadow_rd_addr = sweep_ptr;
-  assign found = read_valid && !read_stale && shadow_rd_data.armed && tick_reached(
+  assign found = read_valid && !read_stale && !read_expired && shadow_rd_data.armed && tick_reached(
       now_tick, shadow_rd_data.deadline
   ) && !(dl_wr_valid && (dl_slot == read_slot));
   assign expire_shown = expire_valid && expire_ready;
   assign expire_hit = dl_wr_valid && (dl_slot == SlotW'(expire_ref.slot));
+  assign expired_set = expire_shown && !expire_overwritten && !expire_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,9 +185,6 @@ module sbr_reliability
       expire_valid       <= 1'b0;
       expire_ref         <= '0;
       expire_overwritten <= 1'b0;
-      disarm_pending     <= 1'b0;
-      disarm_slot        <= '0;
-      disarm_gen         <= '0;
     end else begin
       read_valid <= sweep_go && !found;
       read_slot  <= sweep_ptr;
@@ -220,14 +210,30 @@ module sbr_reliability
       end else if (expire_hit) begin
         expire_overwritten <= 1'b1;
       end
+    end
+  end
 
-      // A shown expiry disarms its entry unless the tracker wrote it meanwhile
-      if (expire_shown && !expire_overwritten && !expire_hit) begin
-        disarm_pending <= 1'b1;
-        disarm_slot    <= SlotW'(expire_ref.slot);
-        disarm_gen     <= expire_ref.gen;
-      end else if (disarm_go || (disarm_pending && dl_wr_valid && (dl_slot == disarm_slot))) begin
-        disarm_pending <= 1'b0;
+  // ==========================================================================
+  // Expired slots
+  // ==========================================================================
+
+  // A shown expiry marks its slot until the tracker next writes the slot's
+  // deadline, so the sweep never posts it twice. The mark is kept in flops
+  // beside the RAM, because the tracker can take the RAM's write port in
+  // every cycle and a disarm write could wait for ever.
+  logic [CFG.SLOTS-1:0] expired;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired      <= '0;
+      read_expired <= 1'b0;
+    end else begin
+      read_expired <= expired[sweep_ptr];
+      if (expired_set) begin
+        expired[SlotW'(expire_ref.slot)] <= 1'b1;
+      end
+      if (dl_wr_valid) begin
+        expired[dl_slot] <= 1'b0;
       end
     end
   end
@@ -278,8 +284,11 @@ module sbr_reliability
   // Drop events
   // ==========================================================================
 
-  // Tracker requests arrive at most every other cycle and the builder notifies
-  // at most once per copy read, so four places are enough; asserted below.
+  // The tracker sends at most one copy or notification request per cycle,
+  // and the builder notifies at most once per copy read, whose request was
+  // either pushed or dropped once. Since the queue was last empty, drops
+  // therefore number at most one per cycle plus the 16 copies queued then,
+  // against one pop per cycle, so 32 places are enough; asserted below.
   cnt_evt_t                    drop_evt     [EventSources];
   logic     [EventSources-1:0] drop_push;
   cnt_evt_t                    event_mem    [  EventDepth];
@@ -375,9 +384,12 @@ module sbr_reliability
   a_sweep_holds_for_expiry :
   assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> !shadow_rd_en);
 
-  a_disarm_short :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (disarm_pending ##1 disarm_pending) |=> !disarm_pending);
+  a_one_tracker_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_req_valid && notify_req_valid));
+
+  // The registered mark against the flops it was read from
+  a_expired_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> !expired[read_slot]);
 
   a_event_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
