@@ -41,12 +41,18 @@ module sbr_counters
   localparam int RowW = CountersW + 1;
   localparam int Live = CountersW;
   localparam int IncW = $clog2(Sources + 1);
+  // Every source may send an event in every cycle, and the per-group RMW
+  // takes one bump per cycle. Header bumps (ingress drops and tracker
+  // decisions, a retransmission inside its header's event) number one per
+  // header, and headers enter at most every other cycle, so the queues only
+  // absorb bursts such as the tracker deciding the waiting headers back to back.
   localparam int SourceQueueDepth = 16;
   localparam int ClearQueueDepth = 4;
 
+  // One bump may move several counters of its group, so it carries a mask
   typedef struct packed {
-    logic [GroupBits-1:0] group;
-    logic [IndexBits-1:0] index;
+    logic [GroupBits-1:0]      group;
+    logic [GROUP_COUNTERS-1:0] mask;
   } bump_t;
 
   typedef enum logic [1:0] {
@@ -62,13 +68,15 @@ module sbr_counters
     logic [GROUP_W-1:0] group;
     drop_e              reason;
     event_code_e        fault;
+    logic               retransmit;
   } evt_fields_t;
 
   typedef struct packed {
-    logic                 valid;
-    rmw_e                 kind;
-    logic [GroupBits-1:0] group;
-    logic [IndexBits-1:0] index;
+    logic                      valid;
+    rmw_e                      kind;
+    logic [GroupBits-1:0]      group;
+    logic [IndexBits-1:0]      index;
+    logic [GROUP_COUNTERS-1:0] mask;
   } rmw_t;
 
   typedef struct packed {
@@ -111,6 +119,7 @@ module sbr_counters
           in_evt_q[s].group       <= evt[s].group;
           in_evt_q[s].reason      <= evt[s].reason;
           in_evt_q[s].fault       <= evt[s].fault;
+          in_evt_q[s].retransmit  <= evt[s].retransmit;
         end
       end
     end
@@ -134,28 +143,32 @@ module sbr_counters
     end
 
     for (int s = 0; s < Sources; s++) begin
-      evt_fields_t e;
-      logic        known;
+      evt_fields_t                 e;
+      logic                        known;
+      logic        [IndexBits-1:0] index;
       e             = in_evt_q[s];
       known         = 1'b1;
+      index         = '0;
       bump[s].group = e.group[GroupBits-1:0];
-      bump[s].index = '0;
       case (e.kind)
-        CE_ACCEPTED:   bump[s].index = IndexBits'(PC_PACKETS);
-        CE_RETRANSMIT: bump[s].index = IndexBits'(PC_RETRANSMITS);
+        CE_ACCEPTED:   index = IndexBits'(PC_PACKETS);
+        CE_RETRANSMIT: index = IndexBits'(PC_RETRANSMITS);
         CE_DROP: begin
           // An answered retransmission is not an error drop, and a header that
           // names no usable group counts for none
-          bump[s].index = (e.reason == DROP_RETRANSMIT) ? IndexBits'(PC_RETRANSMITS) :
-              IndexBits'(PC_DROPS);
+          index = (e.reason == DROP_RETRANSMIT) ? IndexBits'(PC_RETRANSMITS) : IndexBits'(PC_DROPS);
           known = !(e.reason inside {DROP_NONE, DROP_BAD_VERSION, DROP_GROUP_RANGE,
                                      DROP_GROUP_FREE});
         end
         default: begin
-          bump[s].index = IndexBits'(PC_ERRORS);
-          known         = is_error(e.fault);
+          index = IndexBits'(PC_ERRORS);
+          known = is_error(e.fault);
         end
       endcase
+      bump[s].mask = GROUP_COUNTERS'(1) << index;
+      if (e.retransmit && (e.kind inside {CE_ACCEPTED, CE_DROP})) begin
+        bump[s].mask[PC_RETRANSMITS] = 1'b1;
+      end
       bump_valid[s] = in_valid_q[s] && known && e.group_valid && (32'(e.group) < CFG.GROUPS);
 
       if (in_valid_q[s]) begin
@@ -354,7 +367,7 @@ module sbr_counters
       for (int s = 0; s < Sources; s++) begin
         if (source_grant[s]) begin
           issue.group = queue_head[s].group;
-          issue.index = queue_head[s].index;
+          issue.mask  = queue_head[s].mask;
         end
       end
     end
@@ -408,7 +421,12 @@ module sbr_counters
     end else if (update_q.kind == RMW_FREE) begin
       next_row[Live] = 1'b0;
     end else if (current_row[Live]) begin
-      next_row[32*update_q.index+:32] = current_word + 32'd1;
+      // The counters of one row are added side by side, never in series
+      for (int c = 0; c < GROUP_COUNTERS; c++) begin
+        if (update_q.mask[c]) begin
+          next_row[32*c+:32] = current_row[32*c+:32] + 32'd1;
+        end
+      end
     end
   end
 

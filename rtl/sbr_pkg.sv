@@ -600,12 +600,15 @@ package sbr_pkg;
   // Counters and events
   // ==========================================================================
 
+  // A retransmitted header counts in GRP_RETRANSMITS as well as by its kind,
+  // in one event, so a header op never needs a second event cycle
   typedef struct packed {
     cnt_kind_e          kind;
     logic               group_valid;
     logic [GROUP_W-1:0] group;
     drop_e              reason;
     event_code_e        fault;
+    logic               retransmit;
     logic [SLOT_W-1:0]  slot;
     logic [SEQ_W-1:0]   seq;
     logic               mcast;
