@@ -102,11 +102,14 @@ async def start(dut):
     dut.rst_n.value = 1
 
 
-async def run_traffic(dut, rng, decisions, pause, replays_held=2):
-    """Sends decisions with their rows, pausing rows at random, and counts the outcomes."""
+async def run_traffic(dut, rng, decisions, pause, replays_held=2, rate=0.5, credits=None):
+    """Sends decisions with their rows, pausing rows at random, and counts the outcomes.
+    With credits set, headers wait for a packet credit as ingress makes them."""
     pending = deque(decisions)
     rows = deque()
     replay_out = 0
+    headers_out = 0
+    held_most = 0
     ends = []
     pends = []
     retired = 0
@@ -116,10 +119,12 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2):
         await FallingEdge(dut.clk)
         dut.dec_valid.value = 0
         # decisions run ahead of the rows, replays only within their credits
-        if pending and (not pending[0]["replay"] or replay_out < replays_held) and \
-                rng.random() < 0.5:
+        header_room = credits is None or headers_out < credits
+        if pending and (header_room if not pending[0]["replay"] else replay_out < replays_held) \
+                and rng.random() < rate:
             decision = pending.popleft()
             replay_out += decision["replay"]
+            headers_out += 1 - decision["replay"]
             dut.dec_valid.value = 1
             for field in ("accept", "overwrite", "complete", "replay", "last_row"):
                 getattr(dut, f"dec_{field}").value = decision[field]
@@ -140,6 +145,8 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2):
         if dut.pend_valid.value == 1:
             pends.append(dut.pend_slot.value.to_unsigned())
         retired += int(dut.packet_retire.value)
+        headers_out -= int(dut.packet_retire.value)
+        held_most = max(held_most, dut.u_accum.u_ctrl.u_take.dec_count.value.to_unsigned())
         assert dut.poison_valid.value == 0, f"cycle {cycle}: poison op"
         busy = pending or rows or dut.rep_rd_valid.value == 1
         idle = 0 if busy else idle + 1
@@ -151,6 +158,7 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2):
                 f"{replay_out} replays out, current valid {take.cur_valid.value}, "
                 f"row {take.cur_row.value}, "
                 f"offset {dut.rep_offset_held.value}, bound {take.bound_valid.value}")
+    dut._log.info("decision queue held at most %d", held_most)
     return ends, pends, retired
 
 
@@ -326,6 +334,28 @@ async def replays_with_builder_back_to_back(dut):
     await check_chunks(dut, chunks)
 
 
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def decisions_in_consecutive_cycles(dut):
+    """Decisions arrive in every cycle that credits allow, as the tracker sends them at one
+    op per cycle, while rows pause, so the queue fills to every packet credit."""
+    await start(dut)
+    rng = random.Random(SEED + 4)
+    for pause in (0.0, 0.5, 0.8):
+        chunks = make_chunks(rng, 24)
+        # Every park and fold first, then the replays, so headers alone fill the queue
+        headers, replays = [], []
+        for chunk in chunks:
+            *first, replay = decisions_of(chunk, park_first=rng.random() < 0.5)
+            headers += first
+            replays.append(replay)
+        ends, pends, retired = await run_traffic(dut, rng, headers + replays, pause,
+                                                 replays_held=4, rate=1.0, credits=32)
+        assert len(ends) == len(chunks), f"{len(ends)} replay ends for {len(chunks)} replays"
+        assert pends == [chunk.slot for chunk in chunks], "completions"
+        assert retired == 2 * len(chunks), "packet retires"
+        await check_chunks(dut, chunks)
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
@@ -363,4 +393,4 @@ def test_accum_replay():
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+17"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 4 and failed == 0
+    assert total == 5 and failed == 0
