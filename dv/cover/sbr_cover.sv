@@ -199,6 +199,31 @@ module sbr_cover
   // Uncorrectable word in an accumulation read
   c_accum_double_bit : cover property (@(posedge clk) disable iff (!rst_n) |sbr_top.u_accum.u_ctrl.u_outcome.ded_used);
 
+  // ==========================================================================
+  // Pipeline outputs in consecutive cycles
+  // ==========================================================================
+
+  // Each pair needs the slot-op pipeline to issue in consecutive cycles
+  logic tracker_header_event;
+  logic queue_request;
+  logic counter_command;
+
+  assign tracker_header_event = sbr_top.evt_valid[1] && (sbr_top.evt[1].kind != CE_RETRANSMIT);
+  assign queue_request = sbr_top.copy_req_valid || sbr_top.notify_req_valid;
+  assign counter_command = sbr_top.cnt_clear_valid || sbr_top.cnt_free_valid;
+
+  c_decisions_back_to_back      : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.dec_valid && $past(sbr_top.dec_valid));
+  c_deadlines_back_to_back      : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.dl_wr_valid && $past(sbr_top.dl_wr_valid));
+  c_queue_requests_back_to_back : cover property (@(posedge clk) disable iff (!rst_n) queue_request && $past(queue_request));
+  c_tracker_events_back_to_back : cover property (@(posedge clk) disable iff (!rst_n) tracker_header_event && $past(tracker_header_event));
+  c_releases_back_to_back       : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.release_valid && $past(sbr_top.release_valid));
+  c_counter_commands_back_to_back : cover property (@(posedge clk) disable iff (!rst_n) counter_command && $past(counter_command));
+
+  // An expiry taken while the tracker writes deadlines in consecutive cycles
+  c_expiry_among_deadline_writes : cover property (@(posedge clk) disable iff (!rst_n)
+      sbr_top.expire_valid && sbr_top.expire_ready && sbr_top.dl_wr_valid &&
+      $past(sbr_top.dl_wr_valid));
+
 endmodule
 
 bind sbr_top sbr_cover #(.CFG(CFG)) u_cover (
