@@ -200,11 +200,9 @@ module sbr_tracker
   // Slot-state RAM
   // ==========================================================================
 
-  // Every slot read in cycle 1 is written back in cycle 2, so ops two cycles
-  // apart never meet on the one port.
-  logic                     ram_en;
-  logic                     ram_we;
-  logic        [ SlotW-1:0] ram_addr;
+  logic                     ram_rd_en;
+  logic                     ram_wr_en;
+  logic        [ SlotW-1:0] ram_wr_addr;
   logic        [EntryW-1:0] ram_wdata;
   logic        [EntryW-1:0] ram_rdata;
   slot_entry_t              entry;
@@ -216,23 +214,49 @@ module sbr_tracker
     free_entry.state = SS_FREE;
   end
 
-  assign ram_en    = init_busy || stage_touch || (a2t_valid && read_in);
-  assign ram_we    = init_busy || stage_touch;
-  assign ram_addr  = init_busy ? init_ptr : (stage_touch ? stage_addr : addr_in);
-  assign ram_wdata = init_busy ? free_entry : next_entry;
-  assign entry     = slot_entry_t'(ram_rdata);
+  assign ram_rd_en   = a2t_valid && read_in;
+  assign ram_wr_en   = init_busy || stage_touch;
+  assign ram_wr_addr = init_busy ? init_ptr : stage_addr;
+  assign ram_wdata   = init_busy ? free_entry : next_entry;
 
-  sbr_ram_1p #(
+  sbr_ram_1r1w #(
       .WIDTH(EntryW),
       .DEPTH(CFG.SLOTS)
   ) u_state_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(addr_in),
+      .rd_data(ram_rdata),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wdata)
   );
+
+  // --------------------------------------------------------------------------
+  // Forward from the op one cycle ahead
+  // --------------------------------------------------------------------------
+
+  // The op in cycle 2 writes its row in the cycle in which the op behind it
+  // reads, and the RAM returns the old row then. The written row and the
+  // address match are registered, so the decision sees one 2:1 select.
+  logic        forward_hit;
+  slot_entry_t forward_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_hit <= 1'b0;
+    end else begin
+      forward_hit <= ram_rd_en && stage_touch && (addr_in == stage_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_touch) begin
+      forward_entry <= next_entry;
+    end
+  end
+
+  assign entry = forward_hit ? forward_entry : slot_entry_t'(ram_rdata);
 
   // ==========================================================================
   // Cycle 2: decision
@@ -682,8 +706,24 @@ module sbr_tracker
     endcase
   endfunction
 
-  a_op_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |=> !a2t_valid);
+  // --------------------------------------------------------------------------
+  // Forwarded row against the RAM content
+  // --------------------------------------------------------------------------
+  slot_entry_t shadow[CFG.SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en) begin
+      shadow[ram_wr_addr] <= slot_entry_t'(ram_wdata);
+    end
+  end
+
+  a_forward_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_hit |-> stage_touch && (forward_entry == shadow[stage_addr]));
+
+  a_entry_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_touch |-> (entry == shadow[stage_addr]));
 
   a_no_op_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |-> init_done);

@@ -110,8 +110,7 @@ module sbr_tracker_output
   pkt_meta_t    next_notify;
   logic         next_evt_valid;
   cnt_evt_t     next_evt;
-  logic         next_evt2_valid;
-  cnt_evt_t     next_evt2;
+  logic         next_retransmit_valid;
 
   always_comb begin
     // Header or replay decision
@@ -216,11 +215,11 @@ module sbr_tracker_output
     end
 
     // Counter events; a retransmission needs a second one
-    next_evt_valid       = 1'b0;
-    next_evt             = '0;
-    next_evt.group_valid = 1'b1;
-    next_evt.slot        = stage_slot;
-    next_evt2_valid      = 1'b0;
+    next_evt_valid        = 1'b0;
+    next_evt              = '0;
+    next_evt.group_valid  = 1'b1;
+    next_evt.slot         = stage_slot;
+    next_retransmit_valid = 1'b0;
     if (kind == OK_HDR) begin
       next_evt_valid  = stage_valid;
       next_evt.kind   = accept ? CE_ACCEPTED : CE_DROP;
@@ -229,7 +228,7 @@ module sbr_tracker_output
       next_evt.slot   = stage_a2t.slot;
       next_evt.seq    = hdr.seq;
       // An answered retransmission already counts through its drop reason
-      next_evt2_valid = stage_valid && hdr.retransmit && (drop != DROP_RETRANSMIT);
+      next_retransmit_valid = stage_valid && hdr.retransmit && (drop != DROP_RETRANSMIT);
     end else if (fault != EV_NONE) begin
       next_evt_valid = stage_valid;
       next_evt.kind  = CE_ERROR;
@@ -237,8 +236,6 @@ module sbr_tracker_output
       next_evt.fault = fault;
       next_evt.seq   = entry_meta.seq;
     end
-    next_evt2      = next_evt;
-    next_evt2.kind = CE_RETRANSMIT;
   end
 
   // Copy and re-send requests name the slot they read
@@ -251,11 +248,67 @@ module sbr_tracker_output
   end
 
   // ==========================================================================
-  // Output registers
+  // Retransmission events
   // ==========================================================================
 
-  logic     evt2_pending;
-  cnt_evt_t evt2;
+  // A header with T set needs a second counter event. It waits here for a
+  // cycle without an event, because headers can now be decided back to back.
+  // Sixteen entries hold the longest run of headers with T set: the 8 waiting
+  // headers and those that arrive while they are issued, one per two cycles.
+  localparam int RetransmitDepth = 16;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    drop_e              reason;
+    logic [SLOT_W-1:0]  slot;
+    logic [SEQ_W-1:0]   seq;
+  } retransmit_t;
+
+  localparam int RetransmitW = $bits(retransmit_t);
+
+  retransmit_t retransmit_in;
+  retransmit_t retransmit_head;
+  logic        retransmit_full;
+  logic        retransmit_empty;
+  logic        retransmit_pop;
+  cnt_evt_t    retransmit_evt;
+
+  assign retransmit_in.group  = next_evt.group;
+  assign retransmit_in.reason = next_evt.reason;
+  assign retransmit_in.slot   = next_evt.slot;
+  assign retransmit_in.seq    = next_evt.seq;
+  assign retransmit_pop       = !next_evt_valid && !retransmit_empty;
+
+  sbr_fifo #(
+      .WIDTH(RetransmitW),
+      .DEPTH(RetransmitDepth)
+  ) u_retransmit_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (next_retransmit_valid),
+      .wdata(retransmit_in),
+      .full (retransmit_full),
+      .pop  (retransmit_pop),
+      .rdata(retransmit_head),
+      .empty(retransmit_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    retransmit_evt             = '0;
+    retransmit_evt.kind        = CE_RETRANSMIT;
+    retransmit_evt.group_valid = 1'b1;
+    retransmit_evt.group       = retransmit_head.group;
+    retransmit_evt.reason      = retransmit_head.reason;
+    retransmit_evt.slot        = retransmit_head.slot;
+    retransmit_evt.seq         = retransmit_head.seq;
+  end
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,15 +324,13 @@ module sbr_tracker_output
       notify_req       <= '0;
       evt_valid        <= 1'b0;
       evt              <= '0;
-      evt2_pending     <= 1'b0;
-      evt2             <= '0;
     end else begin
       dec_valid        <= next_dec_valid;
       spawn_valid      <= next_spawn_valid;
       dl_wr_valid      <= next_dl_valid;
       copy_req_valid   <= stage_valid && copy_valid;
       notify_req_valid <= next_notify_valid;
-      evt2_pending     <= next_evt2_valid;
+      evt_valid        <= next_evt_valid || !retransmit_empty;
       if (next_dec_valid) begin
         dec <= next_dec;
       end
@@ -295,16 +346,10 @@ module sbr_tracker_output
       if (next_notify_valid) begin
         notify_req <= next_notify;
       end
-      if (next_evt2_valid) begin
-        evt2 <= next_evt2;
-      end
-
-      // The second event leaves in the cycle after the first, which never holds a decision
-      evt_valid <= next_evt_valid || evt2_pending;
       if (next_evt_valid) begin
         evt <= next_evt;
-      end else if (evt2_pending) begin
-        evt <= evt2;
+      end else if (!retransmit_empty) begin
+        evt <= retransmit_evt;
       end
     end
   end
@@ -356,11 +401,8 @@ module sbr_tracker_output
 
 `ifndef SYNTHESIS
 
-  a_spawn_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) spawn_valid |=> !spawn_valid);
-
-  a_second_event_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) evt2_pending |-> !next_evt_valid);
+  a_retransmit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) next_retransmit_valid |-> !retransmit_full);
 
   a_one_spawn_per_op :
   assert property (@(posedge clk) disable iff (!rst_n)

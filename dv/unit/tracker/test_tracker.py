@@ -22,7 +22,8 @@ def test_tracker(name):
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
         sources=[rtl / "sbr_pkg.sv", rtl / "sbr_ram_1p.sv", rtl / "sbr_ram_1r1w.sv",
-                 rtl / "sbr_replay_pick.sv", rtl / "sbr_tracker_output.sv",
+                 rtl / "sbr_fifo.sv", rtl / "sbr_replay_pick.sv",
+                 rtl / "sbr_tracker_output.sv",
                  rtl / "sbr_tracker.sv"],
         hdl_toplevel="sbr_tracker",
         build_dir=build,
