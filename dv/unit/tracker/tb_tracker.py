@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from tracker_bench import SEQ_MASK, SLOTS, Bench
+from tracker_bench import ISSUE_GAP, SEQ_MASK, SLOTS, SPAWN_LOOP, Bench
 from tracker_model import TICKS, C
 
 
@@ -26,6 +26,16 @@ async def complete_chunk(bench, group, seq, children):
         last = await bench.hdr(group, seq, child)
     assert last.dec["complete"] == 1
     return last
+
+
+def ready_spawns(bench, spawns):
+    """Spawned ops that could have come round through op issue by the next edge."""
+    return [i for i, (_, sample) in enumerate(spawns) if sample + SPAWN_LOOP <= bench.edge + 1]
+
+
+async def issue_spawn(bench, spawns, index):
+    spawn, sample = spawns.pop(index)
+    return await bench.op(bench.stage_a.spawned(spawn), not_before=sample + SPAWN_LOOP)
 
 
 async def send(bench, group, seq):
@@ -551,16 +561,18 @@ async def random_traffic(dut):
     async def issue(a2t):
         expect = await bench.op(a2t)
         if expect.spawn is not None:
-            spawns.append(expect.spawn)
+            spawns.append((expect.spawn, expect.sample))
         return expect
 
     for _ in range(4000):
-        bench.spacing = rng.choice((2, 2, 2, 3, 5))
+        bench.spacing = rng.choice((2, 2, 2, 3, 5) if ISSUE_GAP == 2 else (1, 1, 1, 1, 1))
         if rng.random() < 0.05:
             bench.now = (bench.now + rng.randrange(1, 4)) & 0xFFFF
-        if spawns and rng.random() < 0.8:
-            a2t = stage_a.spawned(spawns.pop(rng.randrange(len(spawns))))
-            await issue(a2t)
+        ready = ready_spawns(bench, spawns)
+        if ready and rng.random() < 0.8:
+            expect = await issue_spawn(bench, spawns, rng.choice(ready))
+            if expect.spawn is not None:
+                spawns.append((expect.spawn, expect.sample))
             continue
 
         group = rng.choice(list(groups))
@@ -610,7 +622,9 @@ async def random_traffic(dut):
             await issue(stage_a.walk(group, key[1]))
 
     while spawns:
-        await issue(stage_a.spawned(spawns.pop()))
+        expect = await issue_spawn(bench, spawns, len(spawns) - 1)
+        if expect.spawn is not None:
+            spawns.append((expect.spawn, expect.sample))
     await bench.settle()
 
     wanted = ["accept", "complete", "DROP_DUPLICATE", "DROP_RETRANSMIT", "DROP_STALE_CHUNK",
@@ -621,6 +635,8 @@ async def random_traffic(dut):
     missing = [name for name in wanted if bench.tally[name] == 0]
     dut._log.info("random traffic: %d outputs checked, %s", bench.checked, dict(bench.tally))
     assert not missing, f"random traffic never reached {missing}"
+    if ISSUE_GAP == 1:
+        assert bench.tally["back to back"] > 3000, "too few ops issued in consecutive cycles"
 
 
 # ============================================================================
@@ -870,7 +886,7 @@ async def random_child_order(dut):
     async def issue(a2t):
         expect = await bench.op(a2t)
         if expect.spawn is not None:
-            spawns.append(expect.spawn)
+            spawns.append((expect.spawn, expect.sample))
         if expect.dec is not None and expect.dec["replay"] and expect.dec["park_valid"]:
             ends.append(expect)
         return expect
@@ -887,12 +903,15 @@ async def random_child_order(dut):
         return {}
 
     for _ in range(5000):
-        bench.spacing = rng.choice((2, 2, 2, 3, 4))
+        bench.spacing = rng.choice((2, 2, 2, 3, 4) if ISSUE_GAP == 2 else (1, 1, 1, 1, 1))
         if rng.random() < 0.04:
             bench.now = (bench.now + 1) & 0xFFFF
         roll = rng.random()
-        if spawns and roll < 0.3:
-            await issue(stage_a.spawned(spawns.pop(rng.randrange(len(spawns)))))
+        ready = ready_spawns(bench, spawns)
+        if ready and roll < 0.3:
+            expect = await issue_spawn(bench, spawns, rng.choice(ready))
+            if expect.spawn is not None:
+                spawns.append((expect.spawn, expect.sample))
             continue
         # taken replays wait a while, so that releases can overtake them
         if bench.taken and roll < 0.5 and rng.random() < 0.3:
@@ -943,7 +962,9 @@ async def random_child_order(dut):
     bench.take_chance = 1.0
     for _ in range(200):
         if spawns:
-            await issue(stage_a.spawned(spawns.pop()))
+            expect = await issue_spawn(bench, spawns, len(spawns) - 1)
+            if expect.spawn is not None:
+                spawns.append((expect.spawn, expect.sample))
         elif bench.taken:
             await issue(stage_a.replay(bench.taken.popleft()))
         elif ends:
@@ -965,4 +986,182 @@ async def random_child_order(dut):
     dut._log.info("random child order: %d outputs checked, %s", bench.checked,
                   dict(bench.tally))
     assert not missing, f"random child order never reached {missing}"
+    if ISSUE_GAP == 1:
+        assert bench.tally["back to back"] > 3000, "too few ops issued in consecutive cycles"
+    assert not bench.model.pending
+
+
+# ============================================================================
+# One op per cycle on one slot
+# ============================================================================
+
+def hdr_op(bench, group, seq, child, force=None, **fields):
+    return bench.stage_a.header(group, bench_header(bench, group, seq, child, **fields),
+                                force=force)
+
+
+def ack_op(bench, group, seq, slot, child):
+    spawn = dict(kind=C["OK_ACK"], group=group, hdr=dict(seq=seq & SEQ_MASK),
+                 target=dict(slot=slot, gen=bench.stage_a.gen[slot], child=child,
+                             mark=C["MARK_NONE"], reason=C["NT_NONE"]))
+    return bench.stage_a.spawned(spawn)
+
+
+async def back_to_back(bench, ops):
+    """Issue ops in consecutive cycles and return their expectations."""
+    bench.spacing = 1
+    issued = [bench.submit(a2t) for a2t in ops]
+    await issued[-1].done.wait()
+    samples = [i.sample for i in issued]
+    assert samples == list(range(samples[0], samples[0] + len(ops))), \
+        f"ops issued at edges {samples}, not back to back"
+    return [i.expect for i in issued]
+
+
+@cocotb.test()
+async def expiry_behind_completing_contribution(dut):
+    """An expiry one cycle behind the contribution that completes the chunk finds the
+    slot COMPLETING and does nothing."""
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    bench.configure(60, children=2, window_log2=2, acc_timeout=5)
+    bench.now = 100
+
+    opened = await bench.hdr(60, 1, 0)
+    chunk = slot_of(bench, 60, 1)
+    assert opened.dec["accept"] and opened.dl["armed"] and opened.dl["deadline"] == 105
+    assert state(bench, 60, 1) == "ACCUM"
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+
+    # the sweep found the deadline passed while the slot was in ACCUM
+    bench.now = 106
+    last, expiry = await back_to_back(bench, [hdr_op(bench, 60, 1, 1),
+                                              bench.stage_a.ref("OK_EXPIRE", chunk)])
+    assert last.dec["accept"] and last.dec["complete"]
+    assert expiry.dec is None and expiry.spawn is None and expiry.notify is None
+    assert expiry.dl is None and not expiry.events
+    assert state(bench, 60, 1) == "COMPLETING"
+
+    # a second expiry right behind the first, then the sent op
+    again, sent = await back_to_back(bench, [bench.stage_a.ref("OK_EXPIRE", chunk),
+                                             bench.stage_a.ref("OK_SENT", chunk)])
+    assert again.spawn is None and again.dl is None
+    assert sent.dl["armed"] == 1 and state(bench, 60, 1) == "HOLD"
+    await bench.settle()
+
+
+@cocotb.test()
+async def ops_on_one_slot_back_to_back(dut):
+    """Contributions, the sent op, copies, acks and the release of one chunk, each one
+    cycle behind the other."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    bench.configure(61, children=3, window_log2=2, acc_timeout=20)
+    bench.now = 50
+
+    # every child in consecutive cycles, a duplicate and a mismatch among them
+    first, duplicate, second, mismatch, third = await back_to_back(bench, [
+        hdr_op(bench, 61, 4, 0), hdr_op(bench, 61, 4, 0, retransmit=1),
+        hdr_op(bench, 61, 4, 2), hdr_op(bench, 61, 4, 1, length=512),
+        hdr_op(bench, 61, 4, 1)])
+    chunk = slot_of(bench, 61, 4)
+    assert first.dec["accept"] and first.dec["overwrite"]
+    assert reason(duplicate) == C["DROP_DUPLICATE"] and len(duplicate.events) == 2
+    assert second.dec["accept"] and not second.dec["overwrite"] and not second.dec["complete"]
+    assert reason(mismatch) == C["DROP_MISMATCH"]
+    assert third.dec["complete"] and state(bench, 61, 4) == "COMPLETING"
+
+    # the sent op right behind the completion, a copy right behind the sent op
+    sent, copy, proven, late_ack = await back_to_back(bench, [
+        bench.stage_a.ref("OK_SENT", chunk), hdr_op(bench, 61, 4, 2, retransmit=1),
+        ack_op(bench, 61, 4, chunk, 2), ack_op(bench, 61, 4, chunk, 0)])
+    assert state(bench, 61, 4) == "HOLD" and sent.dl["armed"]
+    assert reason(copy) == C["DROP_RETRANSMIT"] and copy.copy is not None
+    assert proven.spawn is None and late_ack.spawn is None
+
+    # the last receipt releases the slot, and the ops behind it see RELEASING
+    last_ack, racing, sent_again = await back_to_back(bench, [
+        ack_op(bench, 61, 4, chunk, 1), hdr_op(bench, 61, 4, 1, retransmit=1),
+        bench.stage_a.ref("OK_SENT", chunk)])
+    assert last_ack.spawn["kind"] == C["OK_RELEASE"] and last_ack.dl["armed"] == 0
+    assert reason(racing) == C["DROP_STALE_CHUNK"] and racing.copy is None
+    assert sent_again.dl is None and state(bench, 61, 4) == "RELEASING"
+
+    # the release executes one cycle behind another header of the chunk, and the
+    # header behind the release finds the slot free
+    release = bench.submit(bench.stage_a.spawned(last_ack.spawn),
+                           not_before=last_ack.sample + 8)
+    await release.done.wait()
+    behind, = await back_to_back(bench, [hdr_op(bench, 61, 4, 0, retransmit=1)])
+    assert behind.sample == release.sample + 1
+    assert reason(behind) == C["DROP_STALE_CHUNK"]
+    assert bench.model.state(chunk) == "FREE"
+    await bench.settle()
+
+
+@cocotb.test()
+async def inner_node_ops_back_to_back(dut):
+    """Partial, sent op, parent's result and the second sent op in consecutive cycles."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    bench.configure(62, children=2, window_log2=1, is_root=0, resend_interval=0,
+                    wait_timeout=9)
+    bench.now = 300
+
+    opened, partial, sent, resend, result, duplicate, down = await back_to_back(bench, [
+        hdr_op(bench, 62, 6, 1), hdr_op(bench, 62, 6, 0),
+        bench.stage_a.ref("OK_SENT", bench.stage_a.owner.get((62, 6), 0)),
+        hdr_op(bench, 62, 6, 0, retransmit=1), hdr_op(bench, 62, 6, 0, result=1),
+        hdr_op(bench, 62, 6, 1, retransmit=1),
+        bench.stage_a.ref("OK_SENT", bench.stage_a.owner.get((62, 6), 0))])
+    assert opened.dec["accept"] and partial.dec["complete"]
+    assert partial.dec["meta"]["kind"] == C["PK_UP_PARTIAL"]
+    assert sent.dl["deadline"] == 309
+    assert resend.copy["meta"]["kind"] == C["PK_UP_RESEND"]
+    assert result.dec["complete"] and result.dec["meta"]["kind"] == C["PK_DOWN_RESULT"]
+    assert reason(duplicate) == C["DROP_DUPLICATE"]
+    assert state(bench, 62, 6) == "HOLD" and down.dl["armed"] == 1
+    await bench.settle()
+
+
+@cocotb.test()
+async def parks_replays_and_parking_releases_back_to_back(dut):
+    """Parks of one chunk in consecutive cycles, then replays with the parking release
+    of the replay before them and a park of another chunk in the cycles behind."""
+    bench = Bench(dut, seed=64)
+    await bench.start()
+    ordered(bench, 63, children=4, window_log2=2)
+
+    opened, park_two, park_one, fold = await back_to_back(bench, [
+        hdr_op(bench, 63, 0, 3), hdr_op(bench, 63, 0, 2), hdr_op(bench, 63, 0, 1),
+        hdr_op(bench, 63, 0, 0)])
+    chunk = slot_of(bench, 63, 0)
+    assert opened.park_event and park_two.park_event and park_one.park_event
+    assert fold.dec["accept"] and not fold.dec["complete"]
+    assert bench.model.pending == {chunk: (63, bench.stage_a.gen[chunk])}
+
+    first = await bench.replay()
+    assert first.dec["accept"] and first.dec["park_valid"] and not first.dec["complete"]
+    request = await bench.take_replay()
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    second, end_first, other = await back_to_back(bench, [
+        bench.stage_a.replay(request),
+        bench.stage_a.prel(first.dec["park_slot"], first.dec["park_gen"]),
+        hdr_op(bench, 63, 1, 2)])
+    assert second.dec["accept"] and second.replay_event and not second.dec["complete"]
+    assert end_first.dec is None and other.park_event
+
+    request = await bench.take_replay()
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    third, end_second, duplicate = await back_to_back(bench, [
+        bench.stage_a.replay(request),
+        bench.stage_a.prel(second.dec["park_slot"], second.dec["park_gen"]),
+        hdr_op(bench, 63, 0, 3, retransmit=1)])
+    assert third.dec["complete"] and state(bench, 63, 0) == "COMPLETING"
+    assert end_second.dec is None and reason(duplicate) == C["DROP_DUPLICATE"]
+    await bench.prel(third)
+    await bench.settle(cycles=16)
     assert not bench.model.pending

@@ -9,9 +9,13 @@ import pytest
 # Slot counts at the smallest and the default build
 BUILDS = {"slots64": 64, "slots1024": 1024}
 
+# One op per cycle, and one op every two cycles as op issue sends them today
+GAPS = (1, 2)
 
+
+@pytest.mark.parametrize("gap", GAPS)
 @pytest.mark.parametrize("name", sorted(BUILDS))
-def test_tracker(name):
+def test_tracker(name, gap):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -37,9 +41,9 @@ def test_tracker(name):
         hdl_toplevel="sbr_tracker",
         build_dir=build,
         test_dir=here,
-        extra_env={"SBR_SLOTS": str(slots)},
+        extra_env={"SBR_SLOTS": str(slots), "SBR_ISSUE_GAP": str(gap)},
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        results_xml=str(build / "results.xml"),
+        results_xml=str(build / f"results_gap{gap}.xml"),
     )
     total, failed = cocotb_runner.get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tests failed"

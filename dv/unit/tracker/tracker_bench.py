@@ -18,6 +18,17 @@ SLOTS = int(os.environ.get("SBR_SLOTS", "1024"))
 GEN_MASK = (1 << PARAMS["GEN_W"]) - 1
 SEQ_MASK = (1 << PARAMS["SEQ_W"]) - 1
 
+# Cycles between issued ops: 1 is the one-op-per-cycle pipeline, 2 the release
+ISSUE_GAP = int(os.environ.get("SBR_ISSUE_GAP", "2"))
+
+# An op spawned by the tracker, or posted after one of its decisions, reaches
+# stage T at least this many cycles after the op that caused it: the output
+# register, the spawn FIFO, issue and the five cycles from issue to stage T
+SPAWN_LOOP = 8
+
+# Retransmission events the tracker can hold back
+RETRANSMIT_QUEUE = 16
+
 # Output port, its valid and its type
 PORTS = (
     ("dec", "dec_valid", "decision_t"),
@@ -271,18 +282,23 @@ class StageA:
 # ----------------------------------------------------------------------------
 
 class Issued:
-    def __init__(self, a2t):
+    def __init__(self, a2t, not_before=0):
         self.a2t = a2t
+        self.not_before = not_before
+        self.sample = None
         self.expect = None
         self.done = Event()
 
 
 class Bench:
-    """Issues ops at most every other cycle and checks every output against the model."""
+    """Issues ops at most one per ISSUE_GAP cycles and checks every output against the model."""
 
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
+        # Op issue's answers draw from their own stream, so the traffic of a
+        # seed is the same at every issue gap
+        self.offer_rng = random.Random(seed + 1000)
         self.model = TrackerModel(SLOTS)
         self.stage_a = StageA(SLOTS, self.rng)
         self.queue = deque()
@@ -291,8 +307,10 @@ class Bench:
         self.edge = 0
         self.last_issue = -10
         self.now = 0
-        self.spacing = 2
+        self.spacing = ISSUE_GAP
         self.checked = 0
+        # Second counter events, each with the first edge at which it may leave
+        self.late_events = deque()
         self.tally = Counter()
         # Op issue's side of the replay handshake
         self.take_replays = True
@@ -329,13 +347,13 @@ class Bench:
 
     # -------------------------------------------------------------- issue
 
-    def submit(self, a2t):
-        issued = Issued(a2t)
+    def submit(self, a2t, not_before=0):
+        issued = Issued(a2t, not_before)
         self.queue.append(issued)
         return issued
 
-    async def op(self, a2t):
-        issued = self.submit(a2t)
+    async def op(self, a2t, not_before=0):
+        issued = self.submit(a2t, not_before)
         await issued.done.wait()
         return issued.expect
 
@@ -347,7 +365,8 @@ class Bench:
     async def feed(self, expect):
         """Send a spawned op back through the pipeline, as the issue stage would."""
         if expect is not None and expect.spawn is not None:
-            return await self.op(self.stage_a.spawned(expect.spawn))
+            return await self.op(self.stage_a.spawned(expect.spawn),
+                                 not_before=expect.sample + SPAWN_LOOP)
         return None
 
     async def take_replay(self, cycles=40):
@@ -371,16 +390,24 @@ class Bench:
         dec = expect.dec
         if not dec["park_valid"]:
             return None
-        return await self.op(self.stage_a.prel(dec["park_slot"], dec["park_gen"]))
+        return await self.op(self.stage_a.prel(dec["park_slot"], dec["park_gen"]),
+                             not_before=expect.sample + SPAWN_LOOP)
 
     async def settle(self, cycles=4):
         while self.queue:
             await RisingEdge(self.dut.clk)
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
+        for _ in range(4 * RETRANSMIT_QUEUE):
+            if not self.late_events:
+                break
+            await RisingEdge(self.dut.clk)
         self.finish()
 
     def finish(self):
+        for _, event in self.late_events:
+            self.errors.append(f"missing evt {event}")
+        self.late_events.clear()
         if self.errors:
             raise AssertionError("\n".join(self.errors[:20]))
 
@@ -391,12 +418,17 @@ class Bench:
             dut.a2t_valid.value = 0
             dut.now_tick.value = self.now
             self._offer(self.edge)
-            if self.queue and self.edge + 1 - self.last_issue >= self.spacing:
+            sample = self.edge + 1
+            if (self.queue and sample - self.last_issue >= self.spacing and
+                    sample >= self.queue[0].not_before):
                 issued = self.queue.popleft()
-                sample = self.edge + 1
+                if sample - self.last_issue == 1:
+                    self.tally["back to back"] += 1
                 self.last_issue = sample
                 self.model.edge = sample
+                issued.sample = sample
                 issued.expect = self.model.op(issued.a2t, self.now)
+                issued.expect.sample = sample
                 self._expect(sample, issued.expect)
                 self._count(issued.expect)
                 dut.a2t.value = STRUCTS["a2t_t"].pack(issued.a2t)
@@ -413,8 +445,12 @@ class Bench:
                             ("copy_req", expect.copy), ("notify_req", expect.notify)):
             if value is not None:
                 due[port] = value
-        for offset, event in enumerate(expect.events):
-            self.expected[sample + 1 + offset]["evt"] = event
+        # The first event leaves with the other outputs. A second one waits
+        # for an edge at which no op has a first event.
+        if expect.events:
+            due["evt"] = expect.events[0]
+        for event in expect.events[1:]:
+            self.late_events.append((sample + 2, event))
         for pulse in PULSES:
             if getattr(expect, pulse):
                 due[pulse] = True
@@ -449,7 +485,7 @@ class Bench:
         """Op issue's answer to the offer made after edge, which transfers at the next edge.
         Every offer names a pending replay, and a pending replay is offered soon."""
         dut = self.dut
-        ready = int(self.take_replays and self.rng.random() < self.take_chance)
+        ready = int(self.take_replays and self.offer_rng.random() < self.take_chance)
         dut.replay_ready.value = ready
         offered = int(dut.replay_valid.value)
         if offered:
@@ -472,6 +508,8 @@ class Bench:
 
     def _check(self, edge):
         due = self.expected.pop(edge, {})
+        if "evt" not in due and self.late_events and self.late_events[0][0] <= edge:
+            due["evt"] = self.late_events.popleft()[1]
         for port, valid, type_name in PORTS:
             shown = int(getattr(self.dut, valid).value)
             want = due.get(port)
