@@ -54,7 +54,8 @@ sources=(rtl/sbr_lint.vlt formal/sbr_formal.vlt rtl/sbr_pkg.sv rtl/sbr_ram_1p.sv
   rtl/sbr_ram_1r1w.sv rtl/sbr_fifo_1r1w.sv rtl/sbr_free_list.sv rtl/sbr_park_dir.sv
   rtl/sbr_group_table.sv rtl/sbr_alloc_lookup.sv rtl/sbr_alloc_decide.sv rtl/sbr_alloc_pool.sv
   rtl/sbr_slot_alloc.sv
-  rtl/sbr_replay_pick.sv rtl/sbr_tracker_output.sv rtl/sbr_tracker.sv formal/sbr_alloc_formal.sv
+  rtl/sbr_fifo.sv rtl/sbr_replay_pick.sv rtl/sbr_tracker_output.sv rtl/sbr_tracker.sv
+  formal/sbr_alloc_formal.sv
   formal/sbr_tracker_formal.sv
   formal/sbr_formal_tb.sv)
 

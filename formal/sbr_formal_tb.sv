@@ -46,8 +46,10 @@ module sbr_formal_tb
       .gap_grant    (gap_grant)
   );
 
+  // Ops may follow one another in every cycle, so every spacing is driven
   sbr_tracker_formal #(
-      .CFG(SBR_CFG)
+      .CFG      (SBR_CFG),
+      .ISSUE_GAP(1)
   ) u_tracker_harness (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -237,14 +239,14 @@ module sbr_formal_tb
     logic                current;
     cand                     = '0;
     slot                     = SlotBits'($urandom_range(0, SBR_CFG.SLOTS - 1));
-    current                  = u_tracker_harness.model_next[slot].owned;
+    current                  = u_tracker_harness.ahead[slot].owned;
     cand.slot                = SLOT_W'(slot);
-    cand.gen                 = u_tracker_harness.model_next[slot].gen;
+    cand.gen                 = u_tracker_harness.ahead[slot].gen;
     cand.op.target.slot      = SLOT_W'(slot);
     cand.op.target.gen       = cand.gen;
     cand.op.target.child     = CHILD_W'($urandom_range(0, SBR_CFG.MAX_CHILDREN - 1));
-    cand.cfg.children        = CHILDREN_W'(u_tracker_harness.model_next[slot].children);
-    cand.cfg.is_root         = u_tracker_harness.model_next[slot].is_root;
+    cand.cfg.children        = CHILDREN_W'(u_tracker_harness.ahead[slot].children);
+    cand.cfg.is_root         = u_tracker_harness.ahead[slot].is_root;
     cand.cfg.acc_timeout     = TIMEOUT_W'($urandom_range(0, 3));
     cand.cfg.wait_timeout    = TIMEOUT_W'($urandom_range(0, 3));
     cand.cfg.resend_interval = TIMEOUT_W'($urandom_range(0, 2));
@@ -262,7 +264,7 @@ module sbr_formal_tb
       cand.slot_valid = 1'b1;
       if (!current) begin
         cand.alloc_new    = 1'b1;
-        cand.gen          = u_tracker_harness.model_next[slot].gen + 1'b1;
+        cand.gen          = u_tracker_harness.ahead[slot].gen + 1'b1;
         cand.cfg.children = CHILDREN_W'($urandom_range(1, SBR_CFG.MAX_CHILDREN));
         cand.cfg.is_root  = 1'($urandom_range(0, 1));
       end else begin
@@ -277,7 +279,7 @@ module sbr_formal_tb
       end
       cand.ack_valid = ($urandom_range(0, 3) == 0);
       cand.ack_slot  = SLOT_W'($urandom_range(0, SBR_CFG.SLOTS - 1));
-      cand.ack_gen   = u_tracker_harness.model_next[cand.ack_slot[SlotBits-1:0]].gen;
+      cand.ack_gen   = u_tracker_harness.ahead[cand.ack_slot[SlotBits-1:0]].gen;
     end else if (pick < 62) begin
       cand.op.kind = OK_ACK;
     end else if (pick < 72) begin
@@ -289,7 +291,7 @@ module sbr_formal_tb
       cand.op.kind = OK_EXPIRE;
     end else if (pick < 96) begin
       cand.op.kind    = OK_RELEASE;
-      cand.slot_valid = u_tracker_harness.model_next[slot].release_spawned;
+      cand.slot_valid = u_tracker_harness.ahead[slot].release_spawned;
     end else begin
       cand.op.kind     = OK_WALK;
       cand.op.cmd.walk = WALK_ABORT;

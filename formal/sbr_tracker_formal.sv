@@ -5,7 +5,8 @@
 module sbr_tracker_formal
   import sbr_pkg::*;
 #(
-    parameter sbr_cfg_t CFG = SBR_CFG
+    parameter sbr_cfg_t CFG       = SBR_CFG,
+    parameter int       ISSUE_GAP = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -137,8 +138,6 @@ module sbr_tracker_formal
   // registered in t + 2, where the slot model takes it in
   a2t_t                       decide_op;
   logic                       decide_valid;
-  logic                       decide_stale;
-  logic                       decide_completing;
   logic                       output_valid;
   logic                       output_stale;
   logic                       output_completing;
@@ -227,11 +226,45 @@ module sbr_tracker_formal
     end
   end
 
+  // Stage A's view when an op is presented: the slot model with the allocation
+  // or release execution of the op one cycle ahead, which the tracker has not
+  // yet decided
+  slot_model_t                ahead             [CFG.SLOTS];
+  logic        [SlotBits-1:0] decide_slot;
+  logic        [SlotBits-1:0] decide_target;
+
+  assign decide_slot   = decide_op.slot[SlotBits-1:0];
+  assign decide_target = decide_op.op.target.slot[SlotBits-1:0];
+
+  always_comb begin
+    for (int s = 0; s < CFG.SLOTS; s++) begin
+      ahead[s] = model_next[s];
+    end
+    if (decide_valid && (decide_op.op.kind == OK_HDR) && decide_op.alloc_new &&
+        (decide_op.drop == DROP_NONE)) begin
+      ahead[decide_slot].owned           = 1'b1;
+      ahead[decide_slot].gen             = decide_op.gen;
+      ahead[decide_slot].release_spawned = 1'b0;
+      ahead[decide_slot].children        = ChildBits'(decide_op.cfg.children);
+      ahead[decide_slot].is_root         = decide_op.cfg.is_root;
+      ahead[decide_slot].seen            = '0;
+      ahead[decide_slot].up_done         = 1'b0;
+      ahead[decide_slot].down_done       = 1'b0;
+      ahead[decide_slot].completing      = 1'b0;
+    end
+    if (decide_valid && (decide_op.op.kind == OK_RELEASE) && decide_op.slot_valid) begin
+      ahead[decide_target].owned           = 1'b0;
+      ahead[decide_target].gen             = model_next[decide_target].gen + 1'b1;
+      ahead[decide_target].release_spawned = 1'b0;
+      ahead[decide_target].completing      = 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Neighbour protocol
   // ==========================================================================
 
-  // Stage A presents ops two cycles apart once the tracker is initialized.
+  // Stage A presents ops ISSUE_GAP cycles apart once the tracker is initialized.
   // A header names a slot only when it passed every earlier check. A new
   // slot is one that stage A no longer owns, and it comes with the next
   // generation. A header for an owned slot under its generation carries the
@@ -255,7 +288,7 @@ module sbr_tracker_formal
   assign candidate = a2t_candidate;
   assign candidate_slot = candidate.slot[SlotBits-1:0];
   assign candidate_target = candidate.op.target.slot[SlotBits-1:0];
-  assign candidate_model = model_next[candidate_slot];
+  assign candidate_model = ahead[candidate_slot];
   assign candidate_current = candidate_model.owned && (candidate.gen == candidate_model.gen);
   assign children_ok = (candidate.cfg.children != '0) && (32'(candidate.cfg.children) <= Children);
   assign child_ok = 32'(candidate.op.hdr.child) < 32'(candidate.cfg.children);
@@ -294,9 +327,9 @@ module sbr_tracker_formal
       OK_RELEASE: begin
         candidate_legal = !candidate.slot_valid ||
             ((candidate.slot == candidate.op.target.slot) &&
-             model_next[candidate_target].owned &&
-             model_next[candidate_target].release_spawned &&
-             (candidate.op.target.gen == model_next[candidate_target].gen));
+             ahead[candidate_target].owned &&
+             ahead[candidate_target].release_spawned &&
+             (candidate.op.target.gen == ahead[candidate_target].gen));
       end
       OK_WALK: begin
         candidate_legal = !candidate.slot_valid ||
@@ -316,41 +349,41 @@ module sbr_tracker_formal
         !candidate.park_valid;
   end
 
-  assign a2t_valid = a2t_request && candidate_legal && !decide_valid && init_done;
+  assign a2t_valid = a2t_request && candidate_legal && init_done &&
+      ((ISSUE_GAP == 1) || !decide_valid);
   assign a2t       = candidate;
 
-  // Staleness of the presented op against the slot it names
-  logic                present_stale;
-  logic                present_completing;
-  logic [SlotBits-1:0] present_slot;
-  logic [   GEN_W-1:0] present_gen;
+  // Staleness of the op being decided against the slot it names, with the
+  // decision of the op one cycle ahead already in the model
+  logic                decide_stale;
+  logic                decide_completing;
+  logic [SlotBits-1:0] decide_ref_slot;
+  logic [   GEN_W-1:0] decide_ref_gen;
 
   always_comb begin
-    present_slot = candidate_target;
-    present_gen  = candidate.op.target.gen;
-    if (candidate.op.kind inside {OK_HDR, OK_WALK}) begin
-      present_slot = candidate_slot;
-      present_gen  = candidate.gen;
+    decide_ref_slot = decide_target;
+    decide_ref_gen  = decide_op.op.target.gen;
+    if (decide_op.op.kind inside {OK_HDR, OK_WALK}) begin
+      decide_ref_slot = decide_slot;
+      decide_ref_gen  = decide_op.gen;
     end
-    present_stale = candidate.slot_valid || !(candidate.op.kind inside {OK_HDR, OK_WALK});
-    present_stale = present_stale && !(candidate.op.kind inside {OK_RELEASE, OK_CMD}) &&
-        !((candidate.op.kind == OK_HDR) && candidate.alloc_new) &&
-        (present_gen != model_next[present_slot].gen);
-    present_completing = model_next[present_slot].completing && (candidate.op.kind == OK_EXPIRE);
+    decide_stale = decide_op.slot_valid || !(decide_op.op.kind inside {OK_HDR, OK_WALK});
+    decide_stale = decide_valid && decide_stale &&
+        !(decide_op.op.kind inside {OK_RELEASE, OK_CMD}) &&
+        !((decide_op.op.kind == OK_HDR) && decide_op.alloc_new) &&
+        (decide_ref_gen != model_next[decide_ref_slot].gen);
+    decide_completing = decide_valid && model_next[decide_ref_slot].completing &&
+        (decide_op.op.kind == OK_EXPIRE);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_valid      <= 1'b0;
-      decide_stale      <= 1'b0;
-      decide_completing <= 1'b0;
       output_valid      <= 1'b0;
       output_stale      <= 1'b0;
       output_completing <= 1'b0;
     end else begin
       decide_valid      <= a2t_valid;
-      decide_stale      <= a2t_valid && present_stale;
-      decide_completing <= a2t_valid && present_completing;
       output_valid      <= decide_valid;
       output_stale      <= decide_stale;
       output_completing <= decide_completing;
@@ -521,7 +554,16 @@ module sbr_tracker_formal
       (decide_valid == u_tracker.stage_valid) &&
       (!decide_valid || (u_tracker.stage_a2t == decide_op)) &&
       (dec_valid == (output_valid && (output_op.op.kind == OK_HDR))) &&
-      !(decide_valid && output_valid) && (init_done || (!decide_valid && !output_valid));
+      ((ISSUE_GAP == 1) || (!(decide_valid && output_valid) && !u_tracker.forward_hit)) &&
+      (init_done || (!decide_valid && !output_valid));
+
+  // The row a decision reads, forwarded or from the RAM, is the RAM content
+  // left by every op ahead of it
+  logic forward_direct;
+
+  assign forward_direct = (!u_tracker.forward_hit || u_tracker.stage_touch) &&
+      (!u_tracker.stage_touch ||
+       (u_tracker.entry == u_tracker.u_state_ram.mem[u_tracker.stage_addr]));
 
 `ifdef FORMAL
 
@@ -551,6 +593,7 @@ module sbr_tracker_formal
       p_release_once : assert (release_once);
       p_entries_match : assert (entries_match);
       p_pipeline_state : assert (pipeline_state);
+      p_forward_direct : assert (forward_direct);
       p_no_child_order : assert (no_child_order);
     end
   end
@@ -569,6 +612,20 @@ module sbr_tracker_formal
     end
   end
 
+  // Meetings that only one op per cycle can make
+  if (ISSUE_GAP == 1) begin : g_cycle_covers
+    always_comb begin
+      if (rst_n) begin
+        c_forwarded_row : cover (u_tracker.forward_hit);
+        c_expiry_behind_completion :
+        cover (decide_completing && out_contribution && dec.complete && u_tracker.forward_hit);
+        c_contributions_back_to_back :
+        cover (out_contribution && dec.accept && decide_valid && (decide_op.op.kind == OK_HDR) &&
+               (decide_slot == out_slot) && u_tracker.forward_hit);
+      end
+    end
+  end
+
 `else
 
   // --------------------------------------------------------------------------
@@ -584,12 +641,10 @@ module sbr_tracker_formal
   assert property (@(posedge clk) disable iff (!rst_n) no_duplicate_accept);
 
   a_stale_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (a2t_valid && present_stale) |-> ##2 no_slot_action);
+  assert property (@(posedge clk) disable iff (!rst_n) decide_stale |=> no_slot_action);
 
   a_completing_no_expiry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (a2t_valid && present_completing) |-> ##2 no_expiry_action);
+  assert property (@(posedge clk) disable iff (!rst_n) decide_completing |=> no_expiry_action);
 
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) release_once);
@@ -599,6 +654,9 @@ module sbr_tracker_formal
 
   a_pipeline_state :
   assert property (@(posedge clk) disable iff (!rst_n) pipeline_state);
+
+  a_forward_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_direct);
 
   a_no_child_order :
   assert property (@(posedge clk) disable iff (!rst_n) no_child_order);
