@@ -53,10 +53,17 @@ module sbr_op_issue
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // The tracker adds at most one entry per op in flight (four) on top of the
-  // high-water mark, and the side sources stop at the mark.
+  // Cycles between issue slots. Stages that still take one op every two
+  // cycles need 2, and the one-cycle pipeline runs at 1.
+  localparam int IssueSpacing = 2;
+
+  // The side sources stop at the high-water mark. Past it the tracker can still add one entry for every op
+  // picked and not yet spawned (eight at one op per cycle, issue to spawn
+  // being seven cycles) and one for each forced background op picked while
+  // they return (two), which gives 6 + 8 + 2 = 16. The depth stays 16, the
+  // queued-spawn term of the header lag.
   localparam int SpawnDepth = 16;
-  localparam int HighWater = 8;
+  localparam int HighWater = 6;
   localparam int BgShare = 4;
   localparam int SpawnCountW = $clog2(SpawnDepth + 1);
   localparam int SkipW = $clog2(BgShare);
@@ -232,12 +239,12 @@ module sbr_op_issue
   logic             pick_op;
   op_t              next_op;
 
-  // One op every two cycles; a waiting background op takes every fourth slot
-  // even over spawned ops, which still drain at three slots in four. Parking
-  // releases and replays go ahead of the spawn queue, because the credits
-  // bound them. They yield the slot after one of theirs to a waiting header,
-  // so short replays can never hold headers back for long.
-  assign issue_slot = !op_valid;
+  // A waiting background op takes every fourth slot even over spawned ops,
+  // which still drain at three slots in four. Parking releases and replays go
+  // ahead of the spawn queue, because the credits bound them. They yield the
+  // slot after one of theirs to a waiting header, so short replays can never
+  // hold headers back for long.
+  assign issue_slot = (IssueSpacing == 1) || !op_valid;
   assign force_bg = bg_waiting && (32'(bg_skipped) == BgShare - 1);
   assign class_yield = class_last && hdr_valid;
   assign replay_waiting = replay_valid && credit_free && !class_yield;
@@ -325,37 +332,63 @@ module sbr_op_issue
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // A gap is granted within two background turns of four issue slots each
-  localparam int GapWait = 4 * BgShare;
+  // Wait bounds. A background op or a gap waits at most two background turns
+  // of four slots, and a parking release at most two slots, one yielded to a
+  // header and one forced to the background.
+  localparam int BgWait = 2 * BgShare * IssueSpacing;
+  localparam int PrelWait = 3 * IssueSpacing;
 
   int unsigned gap_wait;
+  int unsigned cmd_op_wait;
+  int unsigned prel_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_wait <= 0;
-    end else if (gap_valid && !gap_ready) begin
-      gap_wait <= gap_wait + 1;
+      gap_wait    <= 0;
+      cmd_op_wait <= 0;
+      prel_wait   <= 0;
     end else begin
-      gap_wait <= 0;
+      gap_wait    <= (gap_valid && !gap_ready) ? gap_wait + 1 : 0;
+      cmd_op_wait <= (cmd_op_valid && !cmd_op_ready) ? cmd_op_wait + 1 : 0;
+      prel_wait   <= (prel_waiting && !pick_prel) ? prel_wait + 1 : 0;
     end
   end
 
   a_gap_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_wait < GapWait);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_wait < BgWait);
 
+  a_cmd_op_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_op_wait < BgWait);
+
+  a_prel_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) prel_wait < PrelWait);
+
+  // A granted gap is one issue slot with no op
   a_gap_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> !op_valid ##1 !op_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_ready |=> !op_valid);
 
-  a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
+  // A spawn that finds the queue empty takes the next slot unless a higher
+  // class does
+  a_spawn_next_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_spawn_valid && spawn_empty |=>
+      !issue_slot || pick_spawn || pick_prel || pick_replay || pick_bg);
+
+  if (IssueSpacing == 2) begin : g_two_cycle_checks
+    a_gap_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> !op_valid);
+
+    a_issue_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
+
+    a_spawn_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_spawn_valid |=> !trk_spawn_valid);
+  end
 
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {pick_bg, pick_prel, pick_replay, pick_spawn, pick_hdr}
   ));
-
-  a_spawn_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_spawn_valid |=> !trk_spawn_valid);
 
   a_spawn_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) spawn_push |-> !spawn_full);
