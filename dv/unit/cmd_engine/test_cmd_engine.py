@@ -97,12 +97,17 @@ class StageA:
         self.errors = []
         self.last_ready = 0
         self.early_release = set()
+        self.fixed_delay = None
 
     def fail(self, text):
         self.errors.append(text)
 
     def respond(self, cycle, rsp):
-        ready = max(self.last_ready + 1, cycle + self.rng.randint(3, 7))
+        # A fixed delay answers ops taken in consecutive cycles in consecutive cycles
+        if self.fixed_delay is not None:
+            ready = cycle + self.fixed_delay
+        else:
+            ready = max(self.last_ready + 1, cycle + self.rng.randint(3, 7))
         self.last_ready = ready
         self.responses.append((ready, rsp))
 
@@ -243,10 +248,14 @@ class StageA:
 class Bench:
     """Drives every port once per cycle at the falling edge."""
 
-    def __init__(self, dut, seed, op_ready_rate=0.7, pop_rate=0.8):
+    def __init__(self, dut, seed, op_ready_rate=0.7, pop_rate=0.8, idle_rate=0.8,
+                 rsp_delay=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.stage_a = StageA(self.rng)
+        self.stage_a.fixed_delay = rsp_delay
+        self.idle_rate = idle_rate
+        self.port_cycles = []
         self.to_push = deque()
         self.pushed = []
         self.completions = []
@@ -329,7 +338,9 @@ class Bench:
             model.accept(cycle, op)
 
         # Responses and idle events
-        if model.responses and model.responses[0][0] <= cycle:
+        rsp_now = bool(model.responses) and model.responses[0][0] <= cycle
+        idle_now = bool(model.idles) and self.rng.random() < self.idle_rate
+        if rsp_now:
             _, rsp = model.responses.popleft()
             dut.rsp_valid.value = 1
             dut.rsp_group.value = rsp["group"]
@@ -342,11 +353,12 @@ class Bench:
             dut.rsp_is_walk.value = rsp["is_walk"]
         else:
             dut.rsp_valid.value = 0
-        if model.idles and self.rng.random() < 0.8:
+        if idle_now:
             dut.idle_valid.value = 1
             dut.idle_group.value = model.idles.popleft()
         else:
             dut.idle_valid.value = 0
+        self.port_cycles.append((ready and int(dut.op_valid.value), int(rsp_now), int(idle_now)))
 
         # Command push
         if self.to_push and int(dut.push_ready.value):
@@ -773,6 +785,88 @@ async def test_completion_backpressure(dut):
 
 
 # ----------------------------------------------------------------------------
+# Consecutive responses and idle reports
+# ----------------------------------------------------------------------------
+
+
+def back_to_back(bench):
+    """Cycles whose op, response or idle report follows one in the cycle before."""
+    streaks = defaultdict(int)
+    for before, now in zip(bench.port_cycles, bench.port_cycles[1:]):
+        for index, name in enumerate(("op", "rsp", "idle")):
+            streaks[name] += int(before[index] and now[index])
+        streaks["rsp_idle"] += int(now[1] and now[2])
+    return dict(streaks)
+
+
+def release_near_answer(offsets):
+    """Frees a drained group's slots a set number of cycles from its answer."""
+    def hook(bench):
+        model = bench.stage_a
+        for cycle, op in model.ops[hook.seen:]:
+            group = op["group"]
+            if op["kind"] == OK_CMD and op["cmd"] in (CO_MODIFY, CO_RETIRE) and model.used[group]:
+                due = cycle + model.fixed_delay + offsets[group % len(offsets)]
+                model.releases.extend((due, group) for _ in range(model.used[group]))
+        hook.seen = len(model.ops)
+    hook.seen = 0
+    return hook
+
+
+@cocotb.test()
+async def test_responses_back_to_back(dut):
+    """Ops in every cycle, answers in consecutive cycles, idle reports back to back."""
+    bench = Bench(dut, seed=21, op_ready_rate=1.0, pop_rate=1.0, idle_rate=1.0, rsp_delay=4)
+    await bench.reset()
+    model = bench.stage_a
+    groups = list(range(1, 9))
+    for group in groups:
+        bench.push(Command(CMD_CREATE, group, tag=1, epoch=1))
+    for group in groups:
+        bench.push(Command(CMD_SET_QUOTA, group, tag=2, quota=4))
+    await bench.run_until(lambda: len(bench.completions) == 2 * len(groups))
+
+    # Drains that end together, so the idle reports come one per cycle
+    for group in groups:
+        model.allocate(group, 2)
+    modifies = [bench.push(Command(CMD_MODIFY, group, tag=3, epoch=2)) for group in groups]
+    await bench.run_until(lambda: all(model.state[g] == "DRAINING" for g in groups))
+    await bench.run(10)
+    assert len(bench.completions) == 2 * len(groups), "modify completed before its drain"
+    for group in groups:
+        model.release(group)
+        model.release(group)
+    await bench.run_until(lambda: len(bench.completions) == 3 * len(groups))
+
+    # Drains that end one cycle before, in the cycle of, and one cycle after the answer
+    bench.traffic = release_near_answer([-1, 0, 1])
+    for group in groups:
+        model.allocate(group, 1 + group % 3)
+    retires = [bench.push(Command(CMD_RETIRE, group, tag=4)) for group in groups[:6]]
+    aborts = [bench.push(Command(CMD_ABORT, group, tag=5)) for group in groups[6:]]
+    await bench.drain()
+    bench.match()
+    streaks = back_to_back(bench)
+    dut._log.info("back to back: %s", streaks)
+
+    assert all(c.status == ST_OK for c in modifies + retires + aborts), bench.pushed
+    for group in groups[:6]:
+        assert op_names(bench.ops_of(group)) == [
+            ("cmd", CO_CREATE), ("cmd", CO_QUOTA), ("cmd", CO_MODIFY), ("walk", WALK_CLEAR),
+            ("cmd", CO_FLIP), ("cmd", CO_RETIRE), ("walk", WALK_CLEAR), ("cmd", CO_FREE)]
+        assert model.state[group] == "FREE"
+    for group in groups[6:]:
+        assert op_names(bench.ops_of(group)) == [
+            ("cmd", CO_CREATE), ("cmd", CO_QUOTA), ("cmd", CO_MODIFY), ("walk", WALK_CLEAR),
+            ("cmd", CO_FLIP), ("cmd", CO_ABORT), ("walk", WALK_ABORT), ("walk", WALK_CLEAR),
+            ("cmd", CO_FREE)]
+        assert model.state[group] == "FREE"
+    assert streaks.get("idle", 0) >= len(groups) - 1, streaks
+    assert streaks.get("rsp", 0) >= 4 * MAX_WINDOW and streaks.get("op", 0) >= 4 * MAX_WINDOW
+    assert streaks.get("rsp_idle", 0) >= 1, streaks
+
+
+# ----------------------------------------------------------------------------
 # Random test
 # ----------------------------------------------------------------------------
 
@@ -791,10 +885,7 @@ def random_traffic(bench):
 RANDOM_GROUPS = [1, 2, 3, 4, 5, 6]
 
 
-@cocotb.test()
-async def test_random_mix(dut):
-    bench = Bench(dut, seed=0x5A17)
-    await bench.reset()
+async def random_mix(bench, ready_rates):
     bench.traffic = random_traffic
     rng = bench.rng
     tags = defaultdict(int)
@@ -804,7 +895,7 @@ async def test_random_mix(dut):
     opcodes = [op for op, weight in weights for _ in range(weight)]
     for burst in range(12):
         bench.pop_rate = 0.0 if burst % 4 == 3 else 0.8
-        bench.op_ready_rate = rng.choice([0.3, 0.7, 1.0])
+        bench.op_ready_rate = rng.choice(ready_rates)
         for _ in range(rng.randint(10, 25)):
             group = rng.choice(RANDOM_GROUPS)
             opcode = rng.choice(opcodes)
@@ -820,6 +911,23 @@ async def test_random_mix(dut):
     bench.match()
     check_random(bench)
     assert bench.config_checked > 20, bench.config_checked
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    bench = Bench(dut, seed=0x5A17)
+    await bench.reset()
+    await random_mix(bench, [0.3, 0.7, 1.0])
+
+
+@cocotb.test()
+async def test_random_mix_full_rate(dut):
+    """The random mix with an op taken in every cycle and answered at a fixed delay."""
+    bench = Bench(dut, seed=0x5A18, op_ready_rate=1.0, idle_rate=1.0, rsp_delay=3)
+    await bench.reset()
+    await random_mix(bench, [1.0])
+    streaks = back_to_back(bench)
+    assert streaks["rsp"] > 50 and streaks["op"] > 50 and streaks["rsp_idle"] > 0, streaks
 
 
 def check_random(bench):
@@ -903,7 +1011,7 @@ def run_build(name):
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 13 and failed == 0
+    assert total == 15 and failed == 0
 
 
 def test_cmd_engine_default():
