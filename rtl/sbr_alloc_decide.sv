@@ -38,10 +38,8 @@ module sbr_alloc_decide
     input drop_e                      hdr_drop_q,
     input logic                       ref_gen_match_q,
     input status_e                    cmd_status,
-    input logic                       newest_valid_q,
-    input logic                       fwd_hit_q      [2],
-    input logic         [  SEQ_W-1:0] fwd_age_q      [2],
-    input logic         [  SEQ_W-1:0] table_age_q,
+    input logic                       newest_valid,
+    input logic         [  SEQ_W-1:0] newest_age,
 
     // Slot pool
     input usage_t                usage,
@@ -139,9 +137,9 @@ module sbr_alloc_decide
     end
   end
 
-  assign age = fwd_hit_q[0] ? fwd_age_q[0] : fwd_hit_q[1] ? fwd_age_q[1] : table_age_q;
-  assign age_stale = newest_valid_q && !age[SEQ_W-1] && |(age[SEQ_W-2:0] & age_limit_mask);
-  assign age_newer = !newest_valid_q || (age[SEQ_W-1] && |age[SEQ_W-2:0]);
+  assign age = newest_age;
+  assign age_stale = newest_valid && !age[SEQ_W-1] && |(age[SEQ_W-2:0] & age_limit_mask);
+  assign age_newer = !newest_valid || (age[SEQ_W-1] && |age[SEQ_W-2:0]);
 
   assign is_hdr = dec_op && (op_q.kind == OK_HDR);
   assign is_release = dec_op && (op_q.kind == OK_RELEASE);

@@ -75,10 +75,8 @@ module sbr_alloc_lookup
     output drop_e                       hdr_drop_q,
     output logic                        ref_gen_match_q,
     output status_e                     cmd_status,
-    output logic                        newest_valid_q,
-    output logic                        fwd_hit_q      [2],
-    output logic         [   SEQ_W-1:0] fwd_age_q      [2],
-    output logic         [   SEQ_W-1:0] table_age_q
+    output logic                        newest_valid,
+    output logic         [   SEQ_W-1:0] newest_age
 );
 
   // ==========================================================================
@@ -90,7 +88,6 @@ module sbr_alloc_lookup
 
   sbr_pkg::op_t                op;
   logic         [ GROUP_W-1:0] read_group;
-  logic                        state_fwd;
   group_state_e                state_now;
   logic                        ptr_now;
   group_cfg_t                  cfg_active;
@@ -107,11 +104,9 @@ module sbr_alloc_lookup
   assign read_group = g2a_valid ? op.group : GROUP_W'(drain_group);
   assign grp_rd_group = read_group;
 
-  // A drainer release can follow an op by one cycle, so it takes the group
-  // state that the op writes in this cycle. Ops are two cycles apart and
-  // read the table after the write.
-  assign state_fwd = drain_issue && grp_wr_valid && (grp_wr_group == read_group);
-  assign state_now = state_fwd ? grp_wr_state : grp_rd_state;
+  // Every write of the group state is made in a read cycle, so the flops
+  // already hold the write of the op one cycle ahead
+  assign state_now = grp_rd_state;
   assign ptr_now = grp_rd_ptr;
 
   assign cfg_active = ptr_now ? g2a.cfg1 : g2a.cfg0;
@@ -149,6 +144,79 @@ module sbr_alloc_lookup
     end
   end
 
+  // Command checks
+  logic    args_ok;
+  status_e cmd_status_now;
+
+  assign args_ok = (op.cmd.cfg.children != '0) &&
+      (32'(op.cmd.cfg.children) <= CFG.MAX_CHILDREN) &&
+      (32'(op.cmd.cfg.window_log2) <= PosBits);
+
+  always_comb begin
+    cmd_status_now = ST_OK;
+    unique case (op.cmd.cmd)
+      CO_CREATE: begin
+        if (state_now != GS_FREE) begin
+          cmd_status_now = ST_BAD_STATE;
+        end else if (!args_ok) begin
+          cmd_status_now = ST_BAD_ARG;
+        end
+      end
+      CO_MODIFY: begin
+        if (state_now != GS_ACTIVE) begin
+          cmd_status_now = ST_BAD_STATE;
+        end else if (!args_ok || (op.cmd.cfg.epoch == cfg_active.epoch)) begin
+          cmd_status_now = ST_BAD_ARG;
+        end
+      end
+      CO_RETIRE: begin
+        if (state_now != GS_ACTIVE) begin
+          cmd_status_now = ST_BAD_STATE;
+        end
+      end
+      CO_ABORT: begin
+        if (state_now inside {GS_FREE, GS_ABORTING}) begin
+          cmd_status_now = ST_BAD_STATE;
+        end
+      end
+      CO_QUOTA: begin
+        if (state_now == GS_FREE) begin
+          cmd_status_now = ST_BAD_STATE;
+        end
+      end
+      default: begin
+        cmd_status_now = ST_OK;
+      end
+    endcase
+  end
+
+  // Group state write, in the read cycle so that the next op in this stage
+  // and the group table's decision on the op one behind both see it
+  always_comb begin
+    grp_wr_valid = g2a_valid && (op.kind == OK_CMD) && (cmd_status_now == ST_OK) &&
+        (op.cmd.cmd != CO_QUOTA);
+    grp_wr_group = op.group;
+    grp_wr_state = state_now;
+    grp_wr_ptr = ptr_now;
+    unique case (op.cmd.cmd)
+      CO_CREATE: begin
+        grp_wr_state = GS_ACTIVE;
+        grp_wr_ptr   = 1'b0;
+      end
+      CO_MODIFY, CO_RETIRE: grp_wr_state = GS_DRAINING;
+      CO_ABORT: grp_wr_state = GS_ABORTING;
+      CO_FLIP: begin
+        grp_wr_state = GS_ACTIVE;
+        grp_wr_ptr   = !ptr_now;
+      end
+      CO_FREE: begin
+        grp_wr_state = GS_FREE;
+        grp_wr_ptr   = 1'b0;
+      end
+      default: grp_wr_state = state_now;
+    endcase
+  end
+
   // Age behind the newest chunk that the group table saw
   logic [SEQ_W-1:0] table_age;
 
@@ -163,7 +231,7 @@ module sbr_alloc_lookup
   logic         [ GROUP_W-1:0] dir_group;
   group_cfg_t                  dir_cfg;
   group_state_e                dir_state;
-  logic                        dir_ptr;
+  status_e                     dir_cmd_status;
   logic                        dir_copy;
   logic         [   LAP_W-1:0] dir_lap;
   logic         [MapAddrW-1:0] dir_map_addr;
@@ -181,7 +249,7 @@ module sbr_alloc_lookup
       dir_group       <= '0;
       dir_cfg         <= '0;
       dir_state       <= GS_FREE;
-      dir_ptr         <= 1'b0;
+      dir_cmd_status  <= ST_OK;
       dir_copy        <= 1'b0;
       dir_lap         <= '0;
       dir_map_addr    <= '0;
@@ -194,7 +262,6 @@ module sbr_alloc_lookup
       if (g2a_valid || drain_issue) begin
         dir_group <= read_group;
         dir_state <= state_now;
-        dir_ptr   <= ptr_now;
       end
       if (drain_issue) begin
         dir_drain_entry <= drain_entry;
@@ -203,6 +270,7 @@ module sbr_alloc_lookup
       if (g2a_valid) begin
         dir_op_q        <= op;
         dir_cfg         <= cfg_active;
+        dir_cmd_status  <= cmd_status_now;
         dir_copy        <= copy_sel;
         dir_lap         <= lap;
         dir_map_addr    <= map_addr;
@@ -217,16 +285,22 @@ module sbr_alloc_lookup
   // Directory cycle
   // ==========================================================================
 
-  // Map row, taking the write of the op ahead that has not reached the RAM
+  // Map row with the write of the op two cycles ahead, made in the read cycle
   map_row_t                map_rdata;
-  logic                    map_wb_valid;
-  logic     [MapAddrW-1:0] map_wb_addr;
-  map_row_t                map_wb_data;
+  logic     [MapAddrW-1:0] map_addr_q;
+  logic                    map_last_valid;
+  logic     [MapAddrW-1:0] map_last_addr;
+  map_row_t                map_last_row;
   map_row_t                dir_row;
   logic     [SlotBits-1:0] dir_own_slot;
+  logic                    dir_map_near;
 
-  assign dir_row = (map_wb_valid && (map_wb_addr == dir_map_addr)) ? map_wb_data : map_rdata;
+  assign dir_row = (map_last_valid && (map_last_addr == dir_map_addr)) ? map_last_row : map_rdata;
   assign dir_own_slot = dir_copy ? dir_row.copy1.slot : dir_row.copy0.slot;
+
+  // The op one cycle ahead writes its row as this op leaves the directory
+  // cycle, so only the address match is taken here
+  assign dir_map_near = dec_op && (map_addr_q == dir_map_addr);
 
   // Directory row of the chunk: the owned copy for a header, the reference
   // for a release or replay
@@ -249,130 +323,86 @@ module sbr_alloc_lookup
   assign dir_gen_match = (slot_gen[dir_ref_slot] == dir_op_q.target.gen) &&
       !(dec_drain && dec_drain_entry && (dec_drain_slot == dir_ref_slot));
 
-  // Command checks
-  logic    args_ok;
-  status_e dir_cmd_status;
+  // ==========================================================================
+  // Newest chunk at the window position
+  // ==========================================================================
 
-  assign args_ok = (dir_op_q.cmd.cfg.children != '0) &&
-      (32'(dir_op_q.cmd.cfg.children) <= CFG.MAX_CHILDREN) &&
-      (32'(dir_op_q.cmd.cfg.window_log2) <= PosBits);
+  // The group table read the age window four cycles before the decide cycle,
+  // so the stage A writes of those four cycles are laid over it, the
+  // youngest first. The three older writes are kept in a per-cycle history
+  // and picked here. The youngest is the op one cycle ahead, whose write is
+  // known only as this op leaves, so its match and age are taken here and
+  // chosen in the decide cycle.
+  typedef struct packed {
+    logic               valid;
+    logic [GROUP_W-1:0] group;
+    logic               all;
+    logic [POS_W-1:0]   pos;
+    logic               set;
+    logic [SEQ_W-1:0]   seq;
+  } newest_write_t;
 
-  always_comb begin
-    dir_cmd_status = ST_OK;
-    unique case (dir_op_q.cmd.cmd)
-      CO_CREATE: begin
-        if (dir_state != GS_FREE) begin
-          dir_cmd_status = ST_BAD_STATE;
-        end else if (!args_ok) begin
-          dir_cmd_status = ST_BAD_ARG;
-        end
-      end
-      CO_MODIFY: begin
-        if (dir_state != GS_ACTIVE) begin
-          dir_cmd_status = ST_BAD_STATE;
-        end else if (!args_ok || (dir_op_q.cmd.cfg.epoch == dir_cfg.epoch)) begin
-          dir_cmd_status = ST_BAD_ARG;
-        end
-      end
-      CO_RETIRE: begin
-        if (dir_state != GS_ACTIVE) begin
-          dir_cmd_status = ST_BAD_STATE;
-        end
-      end
-      CO_ABORT: begin
-        if (dir_state inside {GS_FREE, GS_ABORTING}) begin
-          dir_cmd_status = ST_BAD_STATE;
-        end
-      end
-      CO_QUOTA: begin
-        if (dir_state == GS_FREE) begin
-          dir_cmd_status = ST_BAD_STATE;
-        end
-      end
-      default: begin
-        dir_cmd_status = ST_OK;
-      end
-    endcase
-  end
+  localparam int History = 3;
 
-  // Group state write, in the directory cycle so that the group table sees
-  // it before it decides on the next command
-  always_comb begin
-    grp_wr_valid = dir_op && (dir_op_q.kind == OK_CMD) && (dir_cmd_status == ST_OK) &&
-        (dir_op_q.cmd.cmd != CO_QUOTA);
-    grp_wr_group = dir_op_q.group;
-    grp_wr_state = dir_state;
-    grp_wr_ptr = dir_ptr;
-    unique case (dir_op_q.cmd.cmd)
-      CO_CREATE: begin
-        grp_wr_state = GS_ACTIVE;
-        grp_wr_ptr   = 1'b0;
-      end
-      CO_MODIFY, CO_RETIRE: grp_wr_state = GS_DRAINING;
-      CO_ABORT: grp_wr_state = GS_ABORTING;
-      CO_FLIP: begin
-        grp_wr_state = GS_ACTIVE;
-        grp_wr_ptr   = !dir_ptr;
-      end
-      CO_FREE: begin
-        grp_wr_state = GS_FREE;
-        grp_wr_ptr   = 1'b0;
-      end
-      default: grp_wr_state = dir_state;
-    endcase
-  end
-
-  // Newest chunk at the window position. The group table read it three
-  // cycles ago, so the last two writes of stage A are laid over it. Ages are
-  // taken for each and chosen in the decide cycle, so the match logic does
-  // not sit in front of the carry chain.
-  logic               fwd_valid        [2];
-  logic [GROUP_W-1:0] fwd_group        [2];
-  logic               fwd_all          [2];
-  logic [  POS_W-1:0] fwd_pos          [2];
-  logic               fwd_set          [2];
-  logic [  SEQ_W-1:0] fwd_seq          [2];
-  logic               dir_fwd_hit      [2];
-  logic [  SEQ_W-1:0] dir_fwd_age      [2];
-  logic               dir_newest_valid;
+  newest_write_t             history          [History];
+  logic                      hist_hit         [History];
+  logic          [SEQ_W-1:0] hist_age         [History];
+  logic                      dir_newest_valid;
+  logic          [SEQ_W-1:0] dir_newest_age;
+  logic                      dir_near_group;
+  logic                      dir_near_pos;
+  logic          [SEQ_W-1:0] dir_near_age;
 
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      dir_fwd_hit[i] = fwd_valid[i] && (fwd_group[i] == dir_op_q.group) &&
-          (fwd_all[i] || (fwd_pos[i] == POS_W'(dir_map_addr[PosBits-1:0])));
-      dir_fwd_age[i] = fwd_seq[i] - dir_op_q.hdr.seq;
+    for (int i = 0; i < History; i++) begin
+      hist_hit[i] = history[i].valid && (history[i].group == dir_op_q.group) &&
+          (history[i].all || (history[i].pos == POS_W'(dir_map_addr[PosBits-1:0])));
+      hist_age[i] = history[i].seq - dir_op_q.hdr.seq;
     end
   end
 
-  assign dir_newest_valid = dir_fwd_hit[0] ? fwd_set[0] :
-      dir_fwd_hit[1] ? fwd_set[1] : dir_table_valid;
+  always_comb begin
+    dir_newest_valid = dir_table_valid;
+    dir_newest_age   = dir_table_age;
+    for (int i = History - 1; i >= 0; i--) begin
+      if (hist_hit[i]) begin
+        dir_newest_valid = history[i].set;
+        dir_newest_age   = hist_age[i];
+      end
+    end
+  end
+
+  assign dir_near_group = (group_q == dir_op_q.group);
+  assign dir_near_pos   = (map_pos_q == dir_map_addr[PosBits-1:0]);
+  assign dir_near_age   = op_q.hdr.seq - dir_op_q.hdr.seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= '{default: 1'b0};
-      fwd_group <= '{default: '0};
-      fwd_all   <= '{default: 1'b0};
-      fwd_pos   <= '{default: '0};
-      fwd_set   <= '{default: 1'b0};
-      fwd_seq   <= '{default: '0};
-    end else if (newest_wr_valid && !sweeping) begin
-      fwd_valid[0] <= 1'b1;
-      fwd_group[0] <= newest_wr_group;
-      fwd_all[0]   <= newest_wr_all;
-      fwd_pos[0]   <= newest_wr_pos;
-      fwd_set[0]   <= newest_wr_set;
-      fwd_seq[0]   <= newest_wr_seq;
-      fwd_valid[1] <= fwd_valid[0];
-      fwd_group[1] <= fwd_group[0];
-      fwd_all[1]   <= fwd_all[0];
-      fwd_pos[1]   <= fwd_pos[0];
-      fwd_set[1]   <= fwd_set[0];
-      fwd_seq[1]   <= fwd_seq[0];
+      history <= '{default: '0};
+    end else begin
+      history[0].valid <= newest_wr_valid && !sweeping;
+      history[0].group <= newest_wr_group;
+      history[0].all   <= newest_wr_all;
+      history[0].pos   <= newest_wr_pos;
+      history[0].set   <= newest_wr_set;
+      history[0].seq   <= newest_wr_seq;
+      for (int i = 1; i < History; i++) begin
+        history[i] <= history[i-1];
+      end
     end
   end
 
+  // ==========================================================================
   // Registered for the decide cycle
-  logic [MapAddrW-1:0] map_addr_q;
+  // ==========================================================================
+
+  map_row_t             row_q;
+  logic                 map_near_q;
+  logic                 newest_valid_q;
+  logic     [SEQ_W-1:0] newest_age_q;
+  logic                 near_group_q;
+  logic                 near_pos_q;
+  logic     [SEQ_W-1:0] near_age_q;
 
   assign map_pos_q = map_addr_q[PosBits-1:0];
 
@@ -389,14 +419,16 @@ module sbr_alloc_lookup
       copy_q          <= 1'b0;
       lap_q           <= '0;
       map_addr_q      <= '0;
-      row             <= '0;
+      row_q           <= '0;
+      map_near_q      <= 1'b0;
       hdr_drop_q      <= DROP_NONE;
       ref_gen_match_q <= 1'b0;
       cmd_status      <= ST_OK;
       newest_valid_q  <= 1'b0;
-      fwd_hit_q       <= '{default: 1'b0};
-      fwd_age_q       <= '{default: '0};
-      table_age_q     <= '0;
+      newest_age_q    <= '0;
+      near_group_q    <= 1'b0;
+      near_pos_q      <= 1'b0;
+      near_age_q      <= '0;
     end else begin
       dec_op    <= dir_op;
       dec_drain <= dir_drain;
@@ -414,67 +446,80 @@ module sbr_alloc_lookup
         copy_q          <= dir_copy;
         lap_q           <= dir_lap;
         map_addr_q      <= dir_map_addr;
-        row             <= dir_row;
+        row_q           <= dir_row;
+        map_near_q      <= dir_map_near;
         hdr_drop_q      <= dir_hdr_drop;
         ref_gen_match_q <= dir_gen_match;
         cmd_status      <= dir_cmd_status;
         newest_valid_q  <= dir_newest_valid;
-        fwd_hit_q       <= dir_fwd_hit;
-        fwd_age_q       <= dir_fwd_age;
-        table_age_q     <= dir_table_age;
+        newest_age_q    <= dir_newest_age;
+        near_group_q    <= dir_near_group;
+        near_pos_q      <= dir_near_pos;
+        near_age_q      <= dir_near_age;
       end
     end
   end
 
   // ==========================================================================
+  // Decide cycle
+  // ==========================================================================
+
+  // Writes of the op one cycle ahead, made in the previous cycle
+  logic near_newest;
+
+  assign row = (map_last_valid && map_near_q) ? map_last_row : row_q;
+
+  assign near_newest = history[0].valid && near_group_q && (history[0].all || near_pos_q);
+  assign newest_valid = near_newest ? history[0].set : newest_valid_q;
+  assign newest_age = near_newest ? near_age_q : newest_age_q;
+
+  // ==========================================================================
   // Window map RAM
   // ==========================================================================
 
-  // Write-back of the decide cycle, held until a cycle without a map read
-  logic map_wb_write;
-
-  assign map_wb_write = map_wb_valid && !map_read;
-
+  // Written in the decide cycle. The register of the last write serves as
+  // the forward from two cycles ahead in the directory cycle and from one
+  // cycle ahead in the decide cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_wb_valid <= 1'b0;
-      map_wb_addr  <= '0;
-      map_wb_data  <= '0;
-    end else if (map_write) begin
-      map_wb_valid <= 1'b1;
-      map_wb_addr  <= map_addr_q;
-      map_wb_data  <= row_next;
-    end else if (map_wb_write) begin
-      map_wb_valid <= 1'b0;
+      map_last_valid <= 1'b0;
+      map_last_addr  <= '0;
+      map_last_row   <= '0;
+    end else begin
+      map_last_valid <= map_write;
+      if (map_write) begin
+        map_last_addr <= map_addr_q;
+        map_last_row  <= row_next;
+      end
     end
   end
 
-  logic                    map_en;
   logic                    map_we;
-  logic     [MapAddrW-1:0] map_ram_addr;
+  logic     [MapAddrW-1:0] map_wr_addr;
   map_row_t                map_wdata;
 
   always_comb begin
-    map_en       = map_read || map_wb_write || sweeping;
-    map_we       = map_wb_write || sweeping;
-    map_ram_addr = map_read ? map_addr : map_wb_addr;
-    map_wdata    = map_wb_data;
+    map_we      = map_write;
+    map_wr_addr = map_addr_q;
+    map_wdata   = row_next;
     if (sweeping) begin
-      map_ram_addr = MapAddrW'(sweep_index);
-      map_wdata    = '0;
+      map_we      = (32'(sweep_index) < MapRows);
+      map_wr_addr = MapAddrW'(sweep_index);
+      map_wdata   = '0;
     end
   end
 
-  sbr_ram_1p #(
+  sbr_ram_1r1w #(
       .WIDTH($bits(map_row_t)),
       .DEPTH(MapRows)
   ) u_map_ram (
-      .clk  (clk),
-      .en   (map_en && (!sweeping || (32'(sweep_index) < MapRows))),
-      .we   (map_we),
-      .addr (map_ram_addr),
-      .wdata(map_wdata),
-      .rdata(map_rdata)
+      .clk    (clk),
+      .rd_en  (map_read),
+      .rd_addr(map_addr),
+      .rd_data(map_rdata),
+      .wr_en  (map_we),
+      .wr_addr(map_wr_addr),
+      .wr_data(map_wdata)
   );
 
   // ==========================================================================
@@ -482,11 +527,46 @@ module sbr_alloc_lookup
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Direct form of the window map and the age window, written as the RAMs
+  // are
+  map_row_t           shadow_map        [   MapRows];
+  logic     [SEQ_W:0] shadow_newest     [CFG.GROUPS] [CFG.MAX_WINDOW];
+  logic     [SEQ_W:0] dec_shadow_newest;
+
+  always_ff @(posedge clk) begin
+    if (map_we) begin
+      shadow_map[map_wr_addr] <= map_wdata;
+    end
+    if (newest_wr_valid) begin
+      for (int p = 0; p < CFG.MAX_WINDOW; p++) begin
+        if (newest_wr_all || (32'(newest_wr_pos) == p)) begin
+          shadow_newest[newest_wr_group[GroupBits-1:0]][p] <= {newest_wr_set, newest_wr_seq};
+        end
+      end
+    end
+  end
+
+  assign dec_shadow_newest = shadow_newest[op_q.group[GroupBits-1:0]][map_pos_q];
+
   a_one_in_decide :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_op && dec_drain));
 
-  a_one_map_write :
-  assert property (@(posedge clk) disable iff (!rst_n) map_write |-> !map_wb_valid);
+  // The directory cycle sees every write but that of the op in decide
+  a_map_dir_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_op && (dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK}) |->
+      dir_row == shadow_map[dir_map_addr]);
+
+  a_map_decide_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_op && (op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK}) |->
+      row == shadow_map[map_addr_q]);
+
+  a_newest_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_op && (op_q.kind == OK_HDR) |->
+      (newest_valid == dec_shadow_newest[SEQ_W]) &&
+      (!newest_valid || (newest_age == dec_shadow_newest[SEQ_W-1:0] - op_q.hdr.seq)));
 
   a_ref_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,8 +74,8 @@ module sbr_group_table
 
   // One bank per position, so that all positions of the group are read with
   // the configuration and the position is chosen once the window is known.
-  // Stage A writes a bank when it decides, after this stage has read it for
-  // the next op, so stage A forwards its own last write.
+  // Stage A writes a bank when it decides, up to four cycles after this
+  // stage read it for the op behind, so stage A lays those writes over it.
   typedef struct packed {
     logic             live;
     logic [SEQ_W-1:0] seq;
@@ -127,15 +127,39 @@ module sbr_group_table
   logic                         is_create;
   logic                         is_modify;
   logic                         write_row;
+  cfg_row_t                     row_ram;
   cfg_row_t                     row_read;
   cfg_row_t                     row_next;
 
-  // Stage A writes the group state in the same cycle that this stage decides
+  // Stage A writes the group state in its read cycle, which is this stage's
+  // decide cycle for the op one behind, so that write is taken here as it
+  // is made. Older writes are already in the flops.
   assign own_group = op_q.group[GroupBits-1:0];
   assign own_state = (grp_wr_valid && (grp_wr_group[GroupBits-1:0] == own_group)) ?
       grp_wr_state : state_q[own_group];
   assign own_ptr = (grp_wr_valid && (grp_wr_group[GroupBits-1:0] == own_group)) ?
       grp_wr_ptr : ptr_q[own_group];
+
+  // Row written by the op one cycle ahead, which the RAM read missed
+  logic                     last_write;
+  logic     [GroupBits-1:0] last_group;
+  cfg_row_t                 last_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write <= 1'b0;
+      last_group <= '0;
+      last_row   <= '0;
+    end else begin
+      last_write <= write_row;
+      if (write_row) begin
+        last_group <= own_group;
+        last_row   <= row_next;
+      end
+    end
+  end
+
+  assign row_read = (last_write && (last_group == own_group)) ? last_row : row_ram;
 
   // A create never overwrites a live group and a modify only the pending copy
   assign is_create = (op_q.kind == OK_CMD) && (op_q.cmd.cmd == CO_CREATE);
@@ -196,22 +220,17 @@ module sbr_group_table
   assign status_child_order = order_q[status_index][ptr_q[status_index]];
 
   // Config RAM
-  logic                 ram_en;
-  logic [GroupBits-1:0] ram_addr;
-
-  assign ram_en   = op_valid || write_row;
-  assign ram_addr = op_valid ? op.group[GroupBits-1:0] : own_group;
-
-  sbr_ram_1p #(
+  sbr_ram_1r1w #(
       .WIDTH(2 * CfgW),
       .DEPTH(CFG.GROUPS)
   ) u_cfg_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (write_row),
-      .addr (ram_addr),
-      .wdata(row_next),
-      .rdata(row_read)
+      .clk    (clk),
+      .rd_en  (op_valid),
+      .rd_addr(op.group[GroupBits-1:0]),
+      .rd_data(row_ram),
+      .wr_en  (write_row),
+      .wr_addr(own_group),
+      .wr_data(row_next)
   );
 
   // Output to stage A
@@ -236,8 +255,27 @@ module sbr_group_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_op_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
+  // Direct form of the configuration rows
+  cfg_row_t                  shadow_row   [CFG.GROUPS];
+  logic     [CFG.GROUPS-1:0] shadow_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_known <= '0;
+    end else if (write_row) begin
+      shadow_known[own_group] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_row) begin
+      shadow_row[own_group] <= row_next;
+    end
+  end
+
+  a_row_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q && shadow_known[own_group] |-> row_read == shadow_row[own_group]);
 
   a_op_group :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -254,9 +292,6 @@ module sbr_group_table
 
   a_rd_group :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(grp_rd_group) < CFG.GROUPS);
-
-  a_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(op_valid && busy_q));
 
   a_g2a_known :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |-> !$isunknown(g2a.op));

@@ -127,10 +127,8 @@ module sbr_slot_alloc
   drop_e                        hdr_drop_q;
   logic                         ref_gen_match_q;
   status_e                      cmd_status;
-  logic                         newest_valid_q;
-  logic                         fwd_hit_q        [2];
-  logic         [    SEQ_W-1:0] fwd_age_q        [2];
-  logic         [    SEQ_W-1:0] table_age_q;
+  logic                         newest_valid;
+  logic         [    SEQ_W-1:0] newest_age;
   logic                         map_write;
   map_row_t                     row_next;
 
@@ -187,10 +185,8 @@ module sbr_slot_alloc
       .hdr_drop_q      (hdr_drop_q),
       .ref_gen_match_q (ref_gen_match_q),
       .cmd_status      (cmd_status),
-      .newest_valid_q  (newest_valid_q),
-      .fwd_hit_q       (fwd_hit_q),
-      .fwd_age_q       (fwd_age_q),
-      .table_age_q     (table_age_q)
+      .newest_valid    (newest_valid),
+      .newest_age      (newest_age)
   );
 
   // ==========================================================================
@@ -256,10 +252,8 @@ module sbr_slot_alloc
       .hdr_drop_q      (hdr_drop_q),
       .ref_gen_match_q (ref_gen_match_q),
       .cmd_status      (cmd_status),
-      .newest_valid_q  (newest_valid_q),
-      .fwd_hit_q       (fwd_hit_q),
-      .fwd_age_q       (fwd_age_q),
-      .table_age_q     (table_age_q),
+      .newest_valid    (newest_valid),
+      .newest_age      (newest_age),
       .usage           (usage),
       .head_valid      (head_valid),
       .head_slot       (head_slot),
@@ -410,9 +404,6 @@ module sbr_slot_alloc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_op_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |=> !g2a_valid);
-
   // A granted gap keeps two op cycles empty, which frees the directory for
   // the drainer's row read
   a_gap_empty :

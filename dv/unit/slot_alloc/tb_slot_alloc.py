@@ -160,9 +160,8 @@ class Bench:
             u = self.dut.u_alloc.u_lookup
             values = {"age_stale": int(self.dut.u_alloc.u_decide.age_stale.value)}
             values.update({name: int(getattr(u, name).value) for name in (
-                "newest_valid_q", "lap_q", "table_age_q", "copy_q", "map_addr_q")})
-            self.debug_log.append((self.cycle, values,
-                [int(x.value) for x in u.fwd_hit_q], [int(x.value) for x in u.fwd_age_q]))
+                "newest_valid", "newest_age", "lap_q", "copy_q", "map_addr_q")})
+            self.debug_log.append((self.cycle, values))
         self.model.advance(self.cycle + 1)
         await FallingEdge(self.dut.clk)
         self.cycle += 1
