@@ -281,9 +281,6 @@ module sbr_alloc_formal
     map_row_t row;
     for (int r = 0; r < MapRows; r++) begin
       row = map_row_t'(u_alloc.u_lookup.u_map_ram.mem[r]);
-      if (u_alloc.u_lookup.map_wb_valid && (32'(u_alloc.u_lookup.map_wb_addr) == r)) begin
-        row = u_alloc.u_lookup.map_wb_data;
-      end
       map_copy[2*r]     = row.copy0;
       map_copy[2*r+1]   = row.copy1;
       copy_swept[2*r]   = init_done || (32'(u_alloc.sweep_index) > r);
@@ -760,7 +757,6 @@ module sbr_alloc_formal
       (g2a_valid_q2 == u_alloc.dec_op) && !(u_alloc.u_lookup.dir_op && u_alloc.dec_op) &&
       !(u_alloc.u_lookup.dir_op && u_alloc.u_lookup.dir_drain) &&
       !(u_alloc.dec_op && u_alloc.dec_drain) &&
-      !(u_alloc.u_lookup.map_wb_valid && u_alloc.dec_op) &&
       !(u_alloc.u_park_dir.row_reading && (u_alloc.dec_op || !current_valid || row_loaded)) &&
       (32'(u_alloc.sweep_index) <= SweepLen) &&
       (init_done == (32'(u_alloc.sweep_index) == SweepLen)) &&
@@ -768,7 +764,7 @@ module sbr_alloc_formal
                      (u_alloc.u_pool.u_free_list.hold_valid == '0) && !u_alloc.u_lookup.dir_op &&
                      !u_alloc.dec_op && !u_alloc.u_lookup.dir_drain && !u_alloc.dec_drain &&
                      !current_valid && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
-                     !u_alloc.u_lookup.map_wb_valid && (32'(free_slots) == filled_slots)));
+                     (32'(free_slots) == filled_slots)));
 
   assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.u_decide.own.slot : ref_slot;
   assign dir_ref = u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0];

@@ -210,6 +210,30 @@ module sbr_alloc_pool
   assign status_rd_used  = status_usage.used;
   assign status_rd_quota = status_usage.quota;
 
+`ifndef SYNTHESIS
+  // Direct form of the used counts and quotas, for the forward
+  usage_t shadow_usage [CFG.GROUPS];
+  logic   usage_read_q;
+
+  always_ff @(posedge clk) begin
+    if (usage_we) begin
+      shadow_usage[usage_wr_addr] <= usage_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usage_read_q <= 1'b0;
+    end else begin
+      usage_read_q <= usage_read;
+    end
+  end
+
+  a_usage_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usage_read_q |-> usage == shadow_usage[group_q[GroupBits-1:0]]);
+`endif
+
   // ==========================================================================
   // Assertions
   // ==========================================================================

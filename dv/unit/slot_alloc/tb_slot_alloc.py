@@ -120,6 +120,9 @@ class Bench:
         self.clock_started = False
         self.gap_skipped = 0
         self.gaps = 0
+        # Cycles between issues unless a test asks for more
+        self.spacing = int(os.environ.get("SBR_ALLOC_SPACING", "2"))
+        self.gen_cycle = {}
 
     def new_model(self):
         self.model = AllocModel(self.p["slots"], self.p["groups"], self.p["max_window"],
@@ -139,6 +142,7 @@ class Bench:
             assert dut.a2t_valid.value == 0
             assert dut.init_done.value == 0
         self.pending.clear()
+        self.gen_cycle.clear()
         self.new_model()
         dut.rst_n.value = 1
         sweep = max(self.p["groups"] * self.p["max_window"], self.p["slots"])
@@ -184,9 +188,15 @@ class Bench:
         await self.tick()
         await self.tick()
 
-    async def issue(self, op, gap=2):
+    async def issue(self, op, gap=None):
+        gap = self.spacing if gap is None else gap
         while self.cycle - self.last_issue < gap:
             await self.tick()
+        # A slot op is spawned from the outcome that gave the slot its
+        # generation, so it never follows that op by one cycle
+        if op["kind"] in (OK_RELEASE, OK_REPLAY, OK_PREL):
+            while self.cycle - self.gen_cycle.get(op["slot"], -100) < 2:
+                await self.tick()
         await self.serve_gap()
         group = op["group"]
         entry = self.model.groups[group]
@@ -198,7 +208,11 @@ class Bench:
         active = cfg_fields(self.model.active(group))
         self.dut.g2a_bits.value = word
         self.dut.g2a_valid.value = 1
+        gens = list(self.model.gen)
         expect = self.model.apply(self.cycle, op)
+        for slot, gen in enumerate(self.model.gen):
+            if gen != gens[slot]:
+                self.gen_cycle[slot] = self.cycle
         self.pending[self.cycle + LATENCY] = (op, expect, active)
         self.history.append((self.cycle, op, expect))
         if os.environ.get("SBR_ALLOC_DEBUG"):
@@ -1248,7 +1262,8 @@ class Traffic:
         del self.script[group]
 
     def gap(self):
-        return 2 if self.rng.random() < 0.8 else self.rng.randint(3, 5)
+        spacing = self.bench.spacing
+        return spacing if self.rng.random() < 0.8 else self.rng.randint(spacing + 1, 5)
 
     async def run(self, ops):
         bench = self.bench
@@ -1329,3 +1344,208 @@ async def reset_under_traffic(dut):
     assert exp.alloc_new and exp.slot == 0 and exp.gen == 1
     await bench.settle()
     bench.check_counts()
+
+
+# ----------------------------------------------------------------------------
+# One op per cycle
+# ----------------------------------------------------------------------------
+
+
+async def cycle_start(dut):
+    bench = await start(dut)
+    bench.spacing = 1
+    return bench
+
+
+async def abort_group(bench, group, tag=0x77):
+    """Abort, hand back every owned slot, clear the rows and free the group."""
+    exp = await bench.issue(cmd_op(group, CO_ABORT, tag=tag))
+    assert exp.rsp["status"] == ST_OK
+    if bench.model.groups[group].used:
+        walked = [r for r in await bench.walk_rows(group, WALK_ABORT) if r.slot_valid]
+        chunks = {slot: chunk for slot, _, chunk in bench.model.owned_chunks(group)}
+        idle = None
+        for result in walked:
+            idle = (await bench.issue(release_op(group, chunks[result.slot], result.slot,
+                                                 result.gen))).idle
+        assert idle == group
+    assert bench.model.groups[group].used == 0
+    await bench.walk_rows(group, WALK_CLEAR)
+    exp = await bench.issue(cmd_op(group, CO_FREE, tag=tag))
+    assert exp.rsp["status"] == ST_OK
+
+
+async def quiesce(bench):
+    await bench.settle()
+    bench.check_counts()
+    await bench.check_status()
+
+
+@cocotb.test()
+async def cycle_header_behind_modify(dut):
+    """A first arrival one or two cycles behind a modify finds the group draining, so
+    the drain sees zero use and the flip goes ahead (case C2)."""
+    bench = await cycle_start(dut)
+    group = 4
+    for distance in (2, 1):
+        cfg = await bench.create(group, epoch=0x30 + distance, window_log2=1, children=2,
+                                 quota=4)
+        new_cfg = GroupCfg(epoch=0x40 + distance, children=2, window_log2=1)
+        exp = await bench.issue(cmd_op(group, CO_MODIFY, new_cfg, tag=distance))
+        assert exp.rsp["status"] == ST_OK and exp.rsp["used_zero"] == 1
+        exp = await bench.issue(hdr_op(group, 0, cfg.epoch, child=1), gap=distance)
+        assert exp.drop == DROP["DRAINING"] and not exp.slot_valid
+        assert bench.model.groups[group].used == 0
+        await bench.walk_rows(group, WALK_CLEAR)
+        exp = await bench.issue(cmd_op(group, CO_FLIP, tag=distance))
+        assert exp.rsp["status"] == ST_OK
+        exp = await bench.issue(hdr_op(group, 0, cfg.epoch, child=1))
+        assert exp.drop == DROP["STALE_EPOCH"]
+        exp = await bench.issue(hdr_op(group, 0, new_cfg.epoch, child=1))
+        assert exp.alloc_new
+        await abort_group(bench, group, tag=distance)
+        await quiesce(bench)
+
+
+@cocotb.test()
+async def cycle_allocations_share_count(dut):
+    """Allocations one and two cycles apart both count, a quota change is seen by the
+    next op, and an abort right behind an allocation finds the slot in use (case C3)."""
+    bench = await cycle_start(dut)
+    group = 5
+    for distance in (2, 1):
+        cfg = await bench.create(group, epoch=0x50 + distance, window_log2=2, quota=8)
+        first = await bench.issue(hdr_op(group, 0, cfg.epoch))
+        second = await bench.issue(hdr_op(group, 1, cfg.epoch), gap=distance)
+        assert first.alloc_new and second.alloc_new and first.slot != second.slot
+        assert bench.model.groups[group].used == 2
+        # Quota cut to the use, then raised, each right ahead of a first arrival
+        exp = await bench.issue(cmd_op(group, CO_QUOTA, quota=2, tag=1))
+        assert exp.rsp["status"] == ST_OK
+        exp = await bench.issue(hdr_op(group, 2, cfg.epoch), gap=distance)
+        assert exp.drop == DROP["NO_SLOT"]
+        exp = await bench.issue(cmd_op(group, CO_QUOTA, quota=3, tag=2))
+        exp = await bench.issue(hdr_op(group, 2, cfg.epoch), gap=distance)
+        assert exp.alloc_new
+        await bench.settle()
+        await bench.check_status()
+        await abort_group(bench, group, tag=distance)
+        await quiesce(bench)
+
+    # Abort one cycle behind an allocation
+    cfg = await bench.create(group, epoch=0x5F, window_log2=2, quota=8)
+    exp = await bench.issue(hdr_op(group, 1, cfg.epoch, child=1))
+    assert exp.alloc_new
+    exp = await bench.issue(cmd_op(group, CO_ABORT, tag=9), gap=1)
+    assert exp.rsp["status"] == ST_OK and exp.rsp["used_zero"] == 0
+    walked = [r for r in await bench.walk_rows(group, WALK_ABORT) if r.slot_valid]
+    assert [r.slot for r in walked] == [exp_slot for exp_slot, _, _ in
+                                         bench.model.owned_chunks(group)]
+    release = await bench.issue(release_op(group, 1, walked[0].slot, walked[0].gen))
+    assert release.idle == group
+    await bench.walk_rows(group, WALK_CLEAR)
+    exp = await bench.issue(cmd_op(group, CO_FREE, tag=9))
+    assert exp.rsp["status"] == ST_OK
+    await quiesce(bench)
+
+
+@cocotb.test()
+async def cycle_retransmitted_first(dut):
+    """A first contribution sent again one or two cycles later finds the slot that the
+    first one opened and takes no second slot (case C4)."""
+    bench = await cycle_start(dut)
+    group = 2
+    for distance in (2, 1):
+        cfg = await bench.create(group, epoch=0x20 + distance, window_log2=1, quota=4)
+        first = await bench.issue(hdr_op(group, 0, cfg.epoch))
+        again = await bench.issue(hdr_op(group, 0, cfg.epoch), gap=distance)
+        assert first.alloc_new
+        assert again.slot_valid and not again.alloc_new and again.slot == first.slot
+        assert bench.model.groups[group].used == 1
+        # A release one cycle ahead of a late copy leaves the copy released
+        await bench.release_chunk(group, 0)
+        exp = await bench.issue(hdr_op(group, 0, cfg.epoch), gap=distance)
+        assert exp.drop == DROP["STALE_CHUNK"] and not exp.slot_valid
+        await abort_group(bench, group, tag=distance)
+        await quiesce(bench)
+
+
+@cocotb.test()
+async def cycle_clear_free_create(dut):
+    """The last clear-walk op, a free and a create in consecutive cycles, then first
+    arrivals of the new epoch far behind the old newest chunks (case C5)."""
+    bench = await cycle_start(dut)
+    group = 6
+    wlog = bench.p["max_window"].bit_length() - 1
+    width = 1 << wlog
+    base = 0x4000
+    cfg = await bench.create(group, epoch=0x60, window_log2=wlog, quota=4)
+    # Copy 0 and copy 1 of the last position, then copy 1 released
+    for seq in (base + width - 1, base + 2 * width - 1):
+        assert (await bench.issue(hdr_op(group, seq, cfg.epoch))).alloc_new
+    await bench.release_chunk(group, base + 2 * width - 1)
+    exp = await bench.issue(cmd_op(group, CO_ABORT, tag=3))
+    walked = [r for r in await bench.walk_rows(group, WALK_ABORT) if r.slot_valid]
+    assert len(walked) == 1
+    exp = await bench.issue(release_op(group, base + width - 1, walked[0].slot, walked[0].gen))
+    assert exp.idle == group
+    # The clear walk ends on the last position
+    clear = await bench.walk_rows(group, WALK_CLEAR)
+    assert clear[-1].rsp["walk_last"] == 1
+    exp = await bench.issue(cmd_op(group, CO_FREE, tag=3), gap=1)
+    assert exp.rsp["status"] == ST_OK
+    new_cfg = GroupCfg(epoch=0x61, children=4, window_log2=wlog, is_root=1)
+    exp = await bench.issue(cmd_op(group, CO_CREATE, new_cfg, 4, tag=3), gap=1)
+    assert exp.rsp["status"] == ST_OK
+    for seq in (2 * width - 1, width - 1):
+        exp = await bench.issue(hdr_op(group, seq, new_cfg.epoch), gap=1)
+        assert exp.alloc_new, f"chunk {seq} after the create"
+    await abort_group(bench, group, tag=4)
+    await quiesce(bench)
+
+
+@cocotb.test()
+async def cycle_age_window_writes(dut):
+    """A header one to five cycles behind an allocation at its position is judged
+    against that allocation, whichever of the four unseen writes it is."""
+    bench = await cycle_start(dut)
+    base = 0x900
+    for distance in range(1, 6):
+        group = distance
+        cfg = await bench.create(group, epoch=0x70 + distance, window_log2=0, quota=4)
+        assert (await bench.issue(hdr_op(group, base, cfg.epoch))).alloc_new
+        # Copy 1 is unused, so only the age makes this chunk stale
+        exp = await bench.issue(hdr_op(group, base - 3, cfg.epoch), gap=distance)
+        assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+        assert (await bench.issue(hdr_op(group, base - 1, cfg.epoch))).alloc_new
+    # Writes of other positions in between are passed over
+    cfg = await bench.create(0, epoch=0x7F, window_log2=2, quota=8)
+    assert (await bench.issue(hdr_op(0, base + 8, cfg.epoch))).alloc_new
+    for seq in (base + 1, base + 2, base + 3):
+        assert (await bench.issue(hdr_op(0, seq, cfg.epoch))).alloc_new
+    exp = await bench.issue(hdr_op(0, base - 4, cfg.epoch))
+    assert exp.drop == DROP["STALE_CHUNK"] and exp.late_mark == MARK_STALE
+    await bench.settle()
+    bench.check_counts()
+
+
+class CycleTraffic(Traffic):
+    """The random mix with an op in nearly every cycle."""
+
+    def gap(self):
+        return 1 if self.rng.random() < 0.9 else self.rng.randint(2, 4)
+
+
+@cocotb.test()
+async def cycle_random_traffic(dut):
+    """Random mixed ops at one op per cycle against the reference allocator."""
+    bench = await cycle_start(dut)
+    traffic = CycleTraffic(bench, random.Random(SEED + 3))
+    await traffic.run(8000)
+    dut._log.info("ops checked: %d", bench.checked)
+    assert bench.checked > 6000
+    for name in ("STALE_EPOCH", "NO_SLOT", "DRAINING", "STALE_CHUNK", "NONE"):
+        assert bench.seen[("drop", DROP[name])] > 0, f"no header dropped as {name}"
+    for name in ("alloc", "existing", "ack", "late", "aged", "release", "idle", "walk_owned"):
+        assert bench.seen[name] > 0, f"no {name} outcome"
+    await bench.check_status()

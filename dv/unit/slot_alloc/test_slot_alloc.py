@@ -2,6 +2,7 @@
 # test_slot_alloc.py : builds and runs the stage A testbench
 # ============================================================================
 
+import os
 from pathlib import Path
 
 import pytest
@@ -15,8 +16,12 @@ BUILDS = {
 }
 
 
-@pytest.mark.parametrize("name", sorted(BUILDS))
-def test_slot_alloc(name):
+# Tests named cycle_ drive an op in every cycle themselves and run with the
+# others at one op per cycle on the small build
+ONE_PER_TWO = r"^(?!(.*\.)?cycle_)"
+
+
+def run(name, spacing, test_filter):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -44,8 +49,18 @@ def test_slot_alloc(name):
         hdl_toplevel="tb_slot_alloc",
         build_dir=build,
         test_dir=here,
-        extra_env={"SBR_ALLOC_PARAMS": params},
-        results_xml=str(build / "results.xml"),
+        extra_env={"SBR_ALLOC_PARAMS": params, "SBR_ALLOC_SPACING": str(spacing)},
+        results_xml=str(build / f"results_{spacing}.xml"),
+        test_filter=os.environ.get("SBR_ALLOC_FILTER", test_filter),
     )
     total, failed = cocotb_runner.get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tests failed"
+
+
+@pytest.mark.parametrize("name", sorted(BUILDS))
+def test_slot_alloc(name):
+    run(name, 2, ONE_PER_TWO)
+
+
+def test_slot_alloc_cycle():
+    run("small", 1, None)
