@@ -28,20 +28,19 @@ module sbr_free_list_formal
   // Stage A rules
   // ==========================================================================
 
-  // Stage A fills the list only in the sweep, when nothing is released, pops
-  // only in a decide cycle (two cycles apart) and only heads it sees, and
-  // never holds more than SLOTS slots in the list and quarantine. A request
-  // that breaks this becomes an idle cycle.
-  logic              fill_valid;
-  logic              release_valid;
-  logic              pop;
-  logic              pop_second;
-  logic              head_valid;
-  logic              second_valid;
-  logic              pop_q;
-  logic [CountW-1:0] available;
-  logic              room;
-  logic              last_stage;
+  // Stage A fills the list only in the sweep, when nothing is released,
+  // takes one or two heads in any cycle and only heads it sees, and never
+  // holds more than SLOTS slots in the list and quarantine. A request that
+  // breaks this becomes an idle cycle.
+  logic                fill_valid;
+  logic                release_valid;
+  logic                pop;
+  logic                pop_second;
+  logic                head_valid;
+  logic                second_valid;
+  logic [  CountW-1:0] available;
+  logic                room;
+  logic                last_stage;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SlotBits-1:0] head_slot;
@@ -53,16 +52,8 @@ module sbr_free_list_formal
   assign release_valid = release_request && room;
   assign fill_valid = fill_request && room && !release_request && !last_stage &&
       (u_list.hold_valid == '0);
-  assign pop = pop_request && head_valid && !pop_q;
+  assign pop = pop_request && head_valid;
   assign pop_second = pop && second_request && second_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_q <= 1'b0;
-    end else begin
-      pop_q <= pop;
-    end
-  end
 
   sbr_free_list #(
       .CFG(CFG)
@@ -108,9 +99,8 @@ module sbr_free_list_formal
       (32'(available) == 32'(u_list.free_count) + 32'(hold_count)) &&
       (32'(available) <= CFG.SLOTS);
 
-  assign list_heads = (!u_list.fetch_q || (32'(u_list.head_count) >= 2)) &&
-      ((u_list.stored == '0) || (head_places >= 3)) &&
-      ((u_list.stored == '0) || pop_q || (head_places == HeadDepth));
+  assign list_heads = ((u_list.fetch_q == '0) || (32'(u_list.head_count) >= 2)) &&
+      ((u_list.stored == '0) || (head_places == HeadDepth));
 
   assign heads_ready = 32'(u_list.head_count) >=
       ((32'(u_list.free_count) < 2) ? 32'(u_list.free_count) : 2);
@@ -141,21 +131,22 @@ module sbr_free_list_formal
     end
   end
 
-  // An arriving slot joins the heads beside a fetched word, and a double pop
-  // follows it
-  logic joined_q;
+  // Two heads taken in consecutive cycles with the RAM refilling, and an
+  // arriving slot joining the heads beside two fetched words
+  logic second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      joined_q <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      joined_q <= u_list.fetch_q && u_list.bypass;
+      second_q <= pop_second;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      c_join_beside_fetch : cover (joined_q && pop_second && (u_list.stored == '0));
+      c_two_every_cycle : cover (second_q && pop_second && (u_list.fetch_q == 2'd2));
+      c_join_beside_fetch : cover (u_list.bypass && (u_list.fetch == 2'd1) && pop_second);
     end
   end
 

@@ -27,15 +27,17 @@ module sbr_free_list
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // A slot released in decision cycle X is in the head queue at cycle
+  // A slot released in decision cycle X is past quarantine at cycle
   // X + QUARANTINE_CYCLES, so the op that decides that many cycles after the
   // releasing op is the first that can take it.
   localparam int Stages = QUARANTINE_CYCLES - 1;
 
-  // Four head registers keep two heads ready for an op that takes two slots
-  // every other cycle while the RAM refills them one per cycle.
+  // Two heads can be taken in every cycle. Four head registers and two
+  // words in flight from the RAM banks cover the one-cycle read latency.
   localparam int HeadDepth = 4;
   localparam int HeadCountW = $clog2(HeadDepth + 1);
+  localparam int BankDepth = CFG.SLOTS / 2;
+  localparam int BankAddrW = SlotBits - 1;
 
   // ==========================================================================
   // Quarantine
@@ -69,75 +71,110 @@ module sbr_free_list
   logic [  SlotBits-1:0] wr_ptr;
   logic [  SlotBits-1:0] rd_ptr;
   logic [    CountW-1:0] stored;
-  logic                  fetch;
-  logic                  fetch_q;
+  logic [           1:0] fetch;
+  logic [           1:0] fetch_q;
+  logic                  fetch_bank_q;
   logic                  bypass;
   logic                  write;
-  logic [  SlotBits-1:0] rd_data;
   logic [HeadCountW-1:0] head_count;
-  logic [  SlotBits-1:0] heads      [HeadDepth];
+  logic [  SlotBits-1:0] heads        [HeadDepth];
   logic [HeadCountW-1:0] pops;
   logic [HeadCountW-1:0] kept;
+  logic [HeadCountW-1:0] room;
+  logic [    CountW-1:0] stored_left;
 
   assign push      = fill_valid || hold_valid[Stages-1];
   assign push_slot = fill_valid ? fill_slot : hold_slot[Stages-1];
 
   assign pops      = HeadCountW'(pop) + HeadCountW'(pop_second);
   assign kept      = head_count - pops;
+  assign room      = HeadCountW'(HeadDepth) - kept - HeadCountW'(fetch_q);
 
-  // Heads refill from the RAM in order, and an arriving slot joins them
-  // directly when the RAM holds nothing older. The fetched word lands first,
-  // because a slot written to the RAM behind it would leave two free slots
-  // with one head for a cycle.
-  assign fetch     = (stored != '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
-  assign bypass    = push && (stored == '0) && (32'(kept) + 32'(fetch_q) < HeadDepth);
-  assign write     = push && !bypass;
+  // Fetch as many stored words as the heads have room for, up to one per
+  // bank. A word stored whenever the RAM holds anything keeps the heads full
+  // behind it, so two heads are ready in the cycle after any two are taken.
+  always_comb begin
+    fetch = '0;
+    if ((stored != '0) && (room != '0)) begin
+      fetch = ((32'(stored) >= 2) && (32'(room) >= 2)) ? 2'd2 : 2'd1;
+    end
+  end
 
-  sbr_ram_1r1w #(
-      .WIDTH(SlotBits),
-      .DEPTH(CFG.SLOTS)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (fetch),
-      .rd_addr(rd_ptr),
-      .rd_data(rd_data),
-      .wr_en  (write),
-      .wr_addr(wr_ptr),
-      .wr_data(push_slot)
-  );
+  // An arriving slot joins the heads directly when every stored word is
+  // fetched in this cycle and a head place is left beside them
+  assign stored_left = stored - CountW'(fetch);
+  assign bypass = push && (stored_left == '0) && (32'(room) > 32'(fetch));
+  assign write = push && !bypass;
+
+  // Even and odd queue positions sit in separate banks, so two consecutive
+  // words are read in one cycle
+  logic [BankAddrW-1:0] bank_rd_addr[2];
+  logic                 bank_rd_en  [2];
+  logic [ SlotBits-1:0] bank_rd_data[2];
+  logic [ SlotBits-1:0] rd_ptr_next;
+
+  assign rd_ptr_next = rd_ptr + 1'b1;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_rd_en[b] = (fetch == 2'd2) || ((fetch == 2'd1) && (rd_ptr[0] == 1'(b)));
+    assign bank_rd_addr[b] = (rd_ptr[0] == 1'(b)) ? rd_ptr[SlotBits-1:1] :
+        rd_ptr_next[SlotBits-1:1];
+
+    sbr_ram_1r1w #(
+        .WIDTH(SlotBits),
+        .DEPTH(BankDepth)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (bank_rd_en[b]),
+        .rd_addr(bank_rd_addr[b]),
+        .rd_data(bank_rd_data[b]),
+        .wr_en  (write && (wr_ptr[0] == 1'(b))),
+        .wr_addr(wr_ptr[SlotBits-1:1]),
+        .wr_data(push_slot)
+    );
+  end
+
+  // Fetched words in queue order
+  logic [SlotBits-1:0] fetched[2];
+
+  assign fetched[0] = bank_rd_data[fetch_bank_q];
+  assign fetched[1] = bank_rd_data[!fetch_bank_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      stored     <= '0;
-      fetch_q    <= 1'b0;
-      head_count <= '0;
-      free_count <= '0;
-      available  <= '0;
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      stored       <= '0;
+      fetch_q      <= '0;
+      fetch_bank_q <= 1'b0;
+      head_count   <= '0;
+      free_count   <= '0;
+      available    <= '0;
     end else begin
       if (write) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
-      if (fetch) begin
-        rd_ptr <= rd_ptr + 1'b1;
-      end
-      stored     <= stored + CountW'(write) - CountW'(fetch);
-      fetch_q    <= fetch;
-      head_count <= kept + HeadCountW'(fetch_q) + HeadCountW'(bypass);
-      free_count <= free_count + CountW'(push) - CountW'(pops);
-      available  <= available + CountW'(fill_valid || release_valid) - CountW'(pops);
+      rd_ptr       <= rd_ptr + SlotBits'(fetch);
+      stored       <= stored_left + CountW'(write);
+      fetch_q      <= fetch;
+      fetch_bank_q <= rd_ptr[0];
+      head_count   <= kept + HeadCountW'(fetch_q) + HeadCountW'(bypass);
+      free_count   <= free_count + CountW'(push) - CountW'(pops);
+      available    <= available + CountW'(fill_valid || release_valid) - CountW'(pops);
     end
   end
 
-  // Shift out the taken heads and append the arriving slot
+  // Shift out the taken heads, then append the fetched words and the
+  // arriving slot
   always_ff @(posedge clk) begin
     for (int i = 0; i < HeadDepth; i++) begin
       if (32'(i) + 32'(pops) < HeadDepth) begin
         heads[i] <= heads[i+32'(pops)];
       end
-      if ((32'(i) == 32'(kept)) && fetch_q) begin
-        heads[i] <= rd_data;
+      for (int k = 0; k < 2; k++) begin
+        if ((32'(i) == 32'(kept) + k) && (32'(fetch_q) > k)) begin
+          heads[i] <= fetched[k];
+        end
       end
       if ((32'(i) == 32'(kept) + 32'(fetch_q)) && bypass) begin
         heads[i] <= push_slot;
@@ -161,9 +198,6 @@ module sbr_free_list
   a_pop_second :
   assert property (@(posedge clk) disable iff (!rst_n) pop_second |-> pop && second_valid);
 
-  a_pop_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |=> !pop);
-
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(free_count) < CFG.SLOTS);
 
@@ -174,7 +208,13 @@ module sbr_free_list
   a_heads_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(head_count) + 32'(fetch_q) <= HeadDepth);
 
-  // Two heads whenever two slots are free and past quarantine
+  // Every head place is taken while the RAM holds a word
+  a_heads_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stored != '0) |-> 32'(head_count) + 32'(fetch_q) == HeadDepth);
+
+  // Two heads whenever two slots are free and past quarantine, also in the
+  // cycle after two were taken
   a_heads_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(head_count) >= ((32'(free_count) < 2) ? 32'(free_count) : 2));
