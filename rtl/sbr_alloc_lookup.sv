@@ -44,7 +44,6 @@ module sbr_alloc_lookup
     // Directory and used-count reads
     output logic                 op_dir_read,
     output logic [ SlotBits-1:0] op_dir_slot,
-    output logic                 ops_near,
     output logic                 usage_read,
     output logic [GroupBits-1:0] usage_read_group,
     input  logic [    GEN_W-1:0] slot_gen        [CFG.SLOTS],
@@ -233,7 +232,6 @@ module sbr_alloc_lookup
   assign op_dir_read = dir_op && (dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY});
   assign op_dir_slot = (dir_op_q.kind == OK_HDR) ? dir_own_slot :
       dir_op_q.target.slot[SlotBits-1:0];
-  assign ops_near = dir_op || dec_op;
 
   assign usage_read = (dir_op && (dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK,
                                                          OK_PREL})) ||

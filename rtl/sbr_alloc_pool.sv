@@ -60,6 +60,7 @@ module sbr_alloc_pool
     input logic                init_done,
     input logic                park_take,
     input logic                is_prel,
+    input logic                ref_op,
     input logic                ref_gen_match_q,
     input logic                replay_take,
     input logic [SlotBits-1:0] replay_slot
@@ -304,6 +305,13 @@ module sbr_alloc_pool
   a_prel_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_prel |-> ref_gen_match_q && (shadow[ref_slot] == SH_REPLAY));
+
+  // The generation compare of the directory cycle takes only the drainer's
+  // write. It must agree with the generation as it stands once the op one
+  // cycle ahead has written it.
+  a_ref_gen_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_op |-> ref_gen_match_q == (slot_gen[ref_slot] == ref_gen));
 
   a_drain_parked :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -111,14 +111,13 @@ module sbr_free_list
   logic [BankAddrW-1:0] bank_rd_addr[2];
   logic                 bank_rd_en  [2];
   logic [ SlotBits-1:0] bank_rd_data[2];
-  logic [ SlotBits-1:0] rd_ptr_next;
+  logic [BankAddrW-1:0] next_addr;
 
-  assign rd_ptr_next = rd_ptr + 1'b1;
+  assign next_addr = rd_ptr[SlotBits-1:1] + BankAddrW'(rd_ptr[0]);
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_rd_en[b] = (fetch == 2'd2) || ((fetch == 2'd1) && (rd_ptr[0] == 1'(b)));
-    assign bank_rd_addr[b] = (rd_ptr[0] == 1'(b)) ? rd_ptr[SlotBits-1:1] :
-        rd_ptr_next[SlotBits-1:1];
+    assign bank_rd_en[b]   = (fetch == 2'd2) || ((fetch == 2'd1) && (rd_ptr[0] == 1'(b)));
+    assign bank_rd_addr[b] = (rd_ptr[0] == 1'(b)) ? rd_ptr[SlotBits-1:1] : next_addr;
 
     sbr_ram_1r1w #(
         .WIDTH(SlotBits),

@@ -15,7 +15,6 @@ module sbr_park_dir
     // Directory cycle
     input  logic                         op_read,
     input  logic        [  SlotBits-1:0] op_read_slot,
-    input  logic                         ops_near,
     // Decide cycle
     input  logic                         dec_existing,
     input  logic                         dec_alloc,
@@ -41,10 +40,10 @@ module sbr_park_dir
     output logic                         park_take,
     output logic        [  SlotBits-1:0] replay_slot,
     output logic                         release_drains,
-    // Row read gap, left by op issue
+    // Empty issue slots asked of op issue
     output logic                         gap_valid,
     input  logic                         gap_ready,
-    // Drainer releases, taken by stage A in cycles without an op
+    // Drainer steps, taken by stage A in read cycles without an op
     output logic                         drain_valid,
     output logic                         drain_entry,
     output logic        [  SlotBits-1:0] drain_slot,
@@ -218,19 +217,12 @@ module sbr_park_dir
   logic                                     row_loaded;
   logic                                     row_reading;
   logic                                     drain_read;
-  logic                                     gap_granted;
   logic       [ Children-1:0]               left;
   logic       [ Children-1:0][SlotBits-1:0] left_slot;
+  logic       [  CursorW-1:0]               left_count;
   logic       [ChildBits-1:0]               pick;
-
-  assign fifo_pop   = !current_valid && !fifo_empty;
-
-  // The row is read once, in a cycle that no op spends on the directory.
-  // Under a full op stream no such cycle comes by itself, so op issue is
-  // asked to leave one issue slot empty, which gives two cycles without an
-  // op at the read cycle and one free directory cycle after them.
-  assign drain_read = current_valid && !row_loaded && !row_reading && !ops_near;
-  assign gap_valid  = current_valid && !row_loaded && !row_reading && !gap_granted;
+  logic                                     step;
+  logic                                     chunk_done;
 
   always_comb begin
     pick = '0;
@@ -246,36 +238,41 @@ module sbr_park_dir
   assign drain_slot  = drain_entry ? left_slot[pick] : current.slot;
   assign drain_group = current.group;
 
+  assign step        = drain_valid && drain_issue;
+  assign chunk_done  = step && !drain_entry;
+
+  // The next chunk is taken in the step that frees the last one. That step
+  // had no op in its read cycle, so the directory read port is free for the
+  // new row in the next cycle.
+  assign fifo_pop    = !fifo_empty && (!current_valid || chunk_done);
+  assign drain_read  = current_valid && !row_loaded && !row_reading && !op_read;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_valid <= 1'b0;
       current       <= '0;
       row_loaded    <= 1'b0;
       row_reading   <= 1'b0;
-      gap_granted   <= 1'b0;
       left          <= '0;
+      left_count    <= '0;
     end else begin
       row_reading <= drain_read;
-      if (drain_read) begin
-        gap_granted <= 1'b0;
-      end else if (gap_valid && gap_ready) begin
-        gap_granted <= 1'b1;
+      if (row_reading) begin
+        row_loaded <= 1'b1;
+        left       <= row.parked;
+        left_count <= CursorW'($countones(row.parked));
+      end
+      if (step && drain_entry) begin
+        left[pick] <= 1'b0;
+        left_count <= left_count - 1'b1;
+      end
+      if (chunk_done) begin
+        current_valid <= 1'b0;
       end
       if (fifo_pop) begin
         current_valid <= 1'b1;
         current       <= fifo_head;
         row_loaded    <= 1'b0;
-      end
-      if (row_reading) begin
-        row_loaded <= 1'b1;
-        left       <= row.parked;
-      end
-      if (drain_valid && drain_issue) begin
-        if (drain_entry) begin
-          left[pick] <= 1'b0;
-        end else begin
-          current_valid <= 1'b0;
-        end
       end
     end
   end
@@ -286,45 +283,133 @@ module sbr_park_dir
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Empty issue slots
+  // --------------------------------------------------------------------------
+
+  // A granted gap leaves stage A's read cycle free three cycles later and
+  // the directory read port free the cycle after that. The drainer asks for
+  // gaps only once two cycles in a row found no room, so at one op every two
+  // cycles it takes the cycles the ops leave and costs them nothing. It then
+  // keeps as many gaps in flight as it has steps left.
+  logic [2:0] gap_flight;
+  logic       blocked;
+  logic       blocked_q;
+  logic       gap_mode;
+  logic       drainer_idle;
+  logic [2:0] in_flight;
+  int         steps_left;
+
+  assign blocked = (drain_valid && !drain_issue) ||
+      (current_valid && !row_loaded && !row_reading && op_read);
+  assign drainer_idle = !current_valid && fifo_empty;
+  assign in_flight = 3'(gap_flight[0]) + 3'(gap_flight[1]) + 3'(gap_flight[2]);
+
+  // Row read and first entry of a chunk not yet read, then one entry per
+  // parked slot and the chunk slot itself
+  always_comb begin
+    steps_left = 0;
+    if (current_valid) begin
+      steps_left = row_loaded ? 32'(left_count) + 1 : 2;
+    end
+    if (!fifo_empty) begin
+      steps_left = steps_left + (current_valid ? 1 : 2);
+    end
+  end
+
+  assign gap_valid = (gap_mode || (blocked && blocked_q)) && (steps_left > 32'(in_flight));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_flight <= '0;
+      blocked_q  <= 1'b0;
+      gap_mode   <= 1'b0;
+    end else begin
+      gap_flight <= {gap_flight[1:0], gap_valid && gap_ready};
+      blocked_q  <= blocked;
+      if (drainer_idle) begin
+        gap_mode <= 1'b0;
+      end else if (blocked && blocked_q) begin
+        gap_mode <= 1'b1;
+      end
+    end
+  end
+
   // ==========================================================================
   // Directory RAM
   // ==========================================================================
 
-  logic                dir_en;
-  logic [SlotBits-1:0] dir_addr;
+  // A row read in the cycle of a write to it comes from the RAM as it was,
+  // so the row written by the op one cycle ahead is taken from its register.
+  // A new chunk's row is written whole, which covers an allocation one cycle
+  // ahead. The drainer writes no row, and its read never meets a write to
+  // its chunk, which has no owner left.
+  logic                    rd_en;
+  logic     [SlotBits-1:0] rd_addr;
+  logic                    read_q;
+  logic     [SlotBits-1:0] read_slot_q;
+  dir_row_t                ram_row;
+  logic                    written_q;
+  logic     [SlotBits-1:0] written_slot_q;
+  dir_row_t                written_row_q;
+  logic                    forward;
 
-  always_comb begin
-    dir_en   = dir_write || op_read || drain_read;
-    dir_addr = current.slot;
-    if (dir_write) begin
-      dir_addr = dec_slot;
-    end else if (op_read) begin
-      dir_addr = op_read_slot;
-    end
-  end
+  assign rd_en   = op_read || drain_read;
+  assign rd_addr = op_read ? op_read_slot : current.slot;
 
-  sbr_ram_1p #(
+  sbr_ram_1r1w #(
       .WIDTH($bits(dir_row_t)),
       .DEPTH(CFG.SLOTS)
   ) u_dir_ram (
-      .clk  (clk),
-      .en   (dir_en),
-      .we   (dir_write),
-      .addr (dir_addr),
-      .wdata(row_next),
-      .rdata(row)
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(ram_row),
+      .wr_en  (dir_write),
+      .wr_addr(dec_slot),
+      .wr_data(row_next)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q         <= 1'b0;
+      read_slot_q    <= '0;
+      written_q      <= 1'b0;
+      written_slot_q <= '0;
+    end else begin
+      read_q    <= rd_en;
+      written_q <= dir_write;
+      if (rd_en) begin
+        read_slot_q <= rd_addr;
+      end
+      if (dir_write) begin
+        written_slot_q <= dec_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dir_write) begin
+      written_row_q <= row_next;
+    end
+  end
+
+  assign forward = written_q && (written_slot_q == read_slot_q);
+  assign row = forward ? written_row_q : ram_row;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Drain bound of one chunk, from the FIFO pop to its own release. Op issue
-  // grants a gap within GapWait cycles, the read follows the grant within
-  // four, and each release waits at most one op.
-  localparam int GapWait = 16;
-  localparam int ChunkDrainBound = 1 + GapWait + 6 + 2 * (Children + 1);
+  // Drain bound of one chunk, from its FIFO pop to the release of its slot.
+  // Op issue grants a requested gap within GapWait cycles. The row is read
+  // at most two cycles of detection, one wait and four cycles of pipeline
+  // after the pop, and every later step follows within one wait, because
+  // the gaps in flight never fall behind the steps left.
+  localparam int GapWait = 8;
+  localparam int RowReadBound = 2 + GapWait + 4;
+  localparam int ChunkDrainBound = RowReadBound + (Children + 1) * (GapWait + 1);
 
   logic        [CFG.SLOTS-1:0] in_drain;
   int unsigned                 drain_age;
@@ -343,17 +428,55 @@ module sbr_park_dir
     if (!rst_n) begin
       in_drain <= '0;
     end else begin
+      if (chunk_done) begin
+        in_drain[current.slot] <= 1'b0;
+      end
       if (release_drains) begin
         in_drain[dec_slot] <= 1'b1;
-      end
-      if (drain_valid && drain_issue && !drain_entry) begin
-        in_drain[current.slot] <= 1'b0;
       end
     end
   end
 
-  a_one_dir_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({dir_write, op_read, drain_read}));
+  // Directory shadow, written with the RAM and read as it stands, for the
+  // direct form of the forwarded row
+  dir_row_t                 shadow_row     [CFG.SLOTS];
+  logic     [CFG.SLOTS-1:0] shadow_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_written <= '0;
+    end else if (dir_write) begin
+      shadow_written[dec_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dir_write) begin
+      shadow_row[dec_slot] <= row_next;
+    end
+  end
+
+  // Read cycle and directory cycle of a granted gap
+  logic gap_dir_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_dir_cycle <= 1'b0;
+    end else begin
+      gap_dir_cycle <= gap_flight[2];
+    end
+  end
+
+  a_one_dir_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(op_read && drain_read));
+
+  a_dir_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q && shadow_written[read_slot_q] |-> row == shadow_row[read_slot_q]);
+
+  a_drain_row_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      current_valid && !row_loaded |-> !(dir_write && (dec_slot == current.slot)));
 
   a_drain_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) release_drains |-> !fifo_full);
@@ -367,6 +490,11 @@ module sbr_park_dir
       in_drain
   ));
 
+  a_left_count :
+  assert property (@(posedge clk) disable iff (!rst_n) row_loaded |-> 32'(left_count) == $countones(
+      left
+  ));
+
   a_park_child_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (park || (dec_alloc && dec_open_park)) |-> 32'(dec_child) < Children);
@@ -375,11 +503,16 @@ module sbr_park_dir
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_alloc |-> (dec_children != '0) && (32'(dec_children) <= Children));
 
-  a_row_read_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) row_reading |-> !dir_write);
+  // Op issue leaves the slot of a granted gap empty
+  a_gap_step :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_flight[2] && drain_valid |-> drain_issue);
 
-  a_gap_read :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_valid && gap_ready |-> ##[1:5] row_reading);
+  a_gap_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gap_dir_cycle && current_valid && !row_loaded && !row_reading |-> drain_read);
+
+  a_gap_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> gap_valid);
 
   a_chunk_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n) drain_age <= ChunkDrainBound);

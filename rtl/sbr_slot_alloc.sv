@@ -109,7 +109,6 @@ module sbr_slot_alloc
   logic                         drain_issue;
   logic                         op_dir_read;
   logic         [ SlotBits-1:0] op_dir_slot;
-  logic                         ops_near;
   logic                         usage_read;
   logic         [GroupBits-1:0] usage_read_group;
   logic                         dec_op;
@@ -160,7 +159,6 @@ module sbr_slot_alloc
       .drain_issue     (drain_issue),
       .op_dir_read     (op_dir_read),
       .op_dir_slot     (op_dir_slot),
-      .ops_near        (ops_near),
       .usage_read      (usage_read),
       .usage_read_group(usage_read_group),
       .slot_gen        (slot_gen),
@@ -321,7 +319,6 @@ module sbr_slot_alloc
       .rst_n           (rst_n),
       .op_read         (op_dir_read),
       .op_read_slot    (op_dir_slot),
-      .ops_near        (ops_near),
       .dec_existing    (existing),
       .dec_alloc       (alloc),
       .dec_ordered     (ordered_open),
@@ -400,6 +397,7 @@ module sbr_slot_alloc
       .init_done       (init_done),
       .park_take       (park_take),
       .is_prel         (is_prel),
+      .ref_op          (dec_op && (op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL})),
       .ref_gen_match_q (ref_gen_match_q),
       .replay_take     (replay_take),
       .replay_slot     (replay_slot)
@@ -413,11 +411,10 @@ module sbr_slot_alloc
   a_op_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |=> !g2a_valid);
 
-  // A granted gap keeps two op cycles empty, which frees the directory for
-  // the drainer's row read
+  // A gap granted in cycle c leaves op issue's output empty in c + 1, so
+  // stage A's read cycle c + 3 has no op
   a_gap_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gap_valid && gap_ready |-> ##2 !g2a_valid ##1 !g2a_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_valid && gap_ready |-> ##3 !g2a_valid);
 
   a_no_op_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) g2a_valid |-> init_done);

@@ -148,6 +148,7 @@ class AllocModel:
         self.drain_left = []
         self.draining = set()
         self.op_cycles = set()
+        self.dir_read_cycles = set()
         self.drain_idle = {}
         self.drained = 0
         self.advanced = -1
@@ -180,24 +181,22 @@ class AllocModel:
     def advance(self, until):
         """Runs the drainer through read cycle `until` (ops enter the read
         cycle two cycles after issue). A drainer release entering the read
-        cycle at x acts as an op issued at x - 2."""
+        cycle at x acts as an op issued at x - 2. The row is read in a cycle
+        in which no op reads the directory, and the next chunk is taken in
+        the step that frees the last one."""
         while self.advanced < until:
             x = self.advanced + 1
             self.advanced = x
             op_here = x in self.op_cycles
-            ops_near = (x - 1) in self.op_cycles or (x - 2) in self.op_cycles
+            dir_busy = x in self.dir_read_cycles
             visible = bool(self.drain_fifo) and self.drain_fifo[0][0] <= x
-            pop = self.drain_current is None and visible
-            read = (self.drain_current is not None and not self.drain_loaded
-                    and not self.drain_reading and not ops_near)
-            issue = self.drain_current is not None and self.drain_loaded and not op_here
-            if self.drain_reading:
-                chunk = self.drain_current[0]
-                self.drain_loaded = True
-                self.drain_left = sorted(self.dir[chunk].parked.items())
-            self.drain_reading = read
+            current = self.drain_current
+            read = (current is not None and not self.drain_loaded
+                    and not self.drain_reading and not dir_busy)
+            issue = current is not None and self.drain_loaded and not op_here
+            done = False
             if issue:
-                chunk, group = self.drain_current
+                chunk, group = current
                 if self.drain_left:
                     _, slot = self.drain_left.pop(0)
                     self.drain_release(x, slot, group)
@@ -205,8 +204,14 @@ class AllocModel:
                     self.settle(x - 2)
                     self.held.append((x - 2 + self.quarantine, chunk))
                     self.draining.remove(chunk)
-                    self.drain_current = None
-            if pop:
+                    done = True
+            if self.drain_reading:
+                self.drain_loaded = True
+                self.drain_left = sorted(self.dir[current[0]].parked.items())
+            self.drain_reading = read
+            if done:
+                self.drain_current = None
+            if visible and self.drain_current is None:
                 _, chunk, group = self.drain_fifo.popleft()
                 self.drain_current = (chunk, group)
                 self.drain_loaded = False
@@ -232,6 +237,8 @@ class AllocModel:
     def apply(self, cycle, op):
         self.advance(cycle + 1)
         self.op_cycles.add(cycle + 2)
+        if op["kind"] in (OK_HDR, OK_RELEASE, OK_REPLAY):
+            self.dir_read_cycles.add(cycle + 3)
         self.settle(cycle)
         self.cycle_now = cycle
         kind = op["kind"]

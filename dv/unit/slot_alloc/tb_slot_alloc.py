@@ -1116,7 +1116,9 @@ async def co_drain_at_full_rate(dut):
     elapsed = bench.cycle - start_cycle
     dut._log.info("drain of %d chunks with %d entries each: %d cycles, bound %d, %d gaps",
                   chunks, entries, elapsed, bound, bench.gaps - gaps_before)
-    assert bench.gaps > gaps_before, "the drainer never needed a gap"
+    # The directory read port is free in every other cycle at this rate, so
+    # the drainer asks for no gap
+    assert bench.gaps == gaps_before, "a gap was asked for at one op every two cycles"
     assert bench.model.drained == chunks * entries
     assert bench.model.groups[5].used == 0
     await bench.settle()
