@@ -21,7 +21,7 @@ module sbr_free_list_formal
   // --------------------------------------------------------------------------
   localparam int SlotBits = $clog2(CFG.SLOTS);
   localparam int CountW = $clog2(CFG.SLOTS + 1);
-  localparam int Stages = QUARANTINE_CYCLES - 1;
+  localparam int Stages = QUARANTINE_CYCLES - 2;
   localparam int HeadDepth = 4;
 
   // ==========================================================================
@@ -79,6 +79,7 @@ module sbr_free_list_formal
 
   logic [CountW-1:0] hold_count;
   int                head_places;
+  int                all_places;
   logic              list_counts;
   logic              list_heads;
   logic              heads_ready;
@@ -91,16 +92,17 @@ module sbr_free_list_formal
   end
 
   assign head_places = 32'(u_list.head_count) + 32'(u_list.fetch_q);
+  assign all_places = head_places + 32'(u_list.bypass_q);
 
   assign list_counts = (32'(u_list.stored) <= CFG.SLOTS) &&
       (SlotBits'(u_list.wr_ptr - u_list.rd_ptr) == SlotBits'(u_list.stored)) &&
       (32'(u_list.free_count) == 32'(u_list.stored) + head_places) &&
-      (head_places <= HeadDepth) &&
-      (32'(available) == 32'(u_list.free_count) + 32'(hold_count)) &&
+      (all_places <= HeadDepth) &&
+      (32'(available) == 32'(u_list.free_count) + 32'(u_list.bypass_q) + 32'(hold_count)) &&
       (32'(available) <= CFG.SLOTS);
 
   assign list_heads = ((u_list.fetch_q == '0) || (32'(u_list.head_count) >= 2)) &&
-      ((u_list.stored == '0) || (head_places == HeadDepth));
+      ((u_list.stored == '0) || (all_places == HeadDepth));
 
   assign heads_ready = 32'(u_list.head_count) >=
       ((32'(u_list.free_count) < 2) ? 32'(u_list.free_count) : 2);
@@ -132,7 +134,7 @@ module sbr_free_list_formal
   end
 
   // Two heads taken in consecutive cycles with the RAM refilling, and an
-  // arriving slot joining the heads beside two fetched words
+  // arriving slot joining the heads behind a fetched word
   logic second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,7 +148,7 @@ module sbr_free_list_formal
   always_comb begin
     if (rst_n) begin
       c_two_every_cycle : cover (second_q && pop_second && (u_list.fetch_q == 2'd2));
-      c_join_beside_fetch : cover (u_list.bypass && (u_list.fetch == 2'd1) && pop_second);
+      c_join_behind_fetch : cover (u_list.bypass && (u_list.fetch == 2'd1) && pop_second);
     end
   end
 

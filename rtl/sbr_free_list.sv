@@ -27,13 +27,15 @@ module sbr_free_list
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // A slot released in decision cycle X is past quarantine at cycle
+  // A slot released in decision cycle X is in the head queue at cycle
   // X + QUARANTINE_CYCLES, so the op that decides that many cycles after the
-  // releasing op is the first that can take it.
-  localparam int Stages = QUARANTINE_CYCLES - 1;
+  // releasing op is the first that can take it. The last cycle of the delay
+  // is the bypass register, which joins the heads behind the fetched words.
+  localparam int Stages = QUARANTINE_CYCLES - 2;
 
-  // Two heads can be taken in every cycle. Four head registers and two
-  // words in flight from the RAM banks cover the one-cycle read latency.
+  // Two heads can be taken in every cycle. Four head registers, two words
+  // in flight from the RAM banks and the bypass register cover the one-cycle
+  // read latency.
   localparam int HeadDepth = 4;
   localparam int HeadCountW = $clog2(HeadDepth + 1);
   localparam int BankDepth = CFG.SLOTS / 2;
@@ -75,9 +77,11 @@ module sbr_free_list
   logic [           1:0] fetch_q;
   logic                  fetch_bank_q;
   logic                  bypass;
+  logic                  bypass_q;
+  logic [  SlotBits-1:0] bypass_slot_q;
   logic                  write;
   logic [HeadCountW-1:0] head_count;
-  logic [  SlotBits-1:0] heads        [HeadDepth];
+  logic [  SlotBits-1:0] heads         [HeadDepth];
   logic [HeadCountW-1:0] pops;
   logic [HeadCountW-1:0] kept;
   logic [HeadCountW-1:0] room;
@@ -88,7 +92,7 @@ module sbr_free_list
 
   assign pops      = HeadCountW'(pop) + HeadCountW'(pop_second);
   assign kept      = head_count - pops;
-  assign room      = HeadCountW'(HeadDepth) - kept - HeadCountW'(fetch_q);
+  assign room      = HeadCountW'(HeadDepth) - kept - HeadCountW'(fetch_q) - HeadCountW'(bypass_q);
 
   // Fetch as many stored words as the heads have room for, up to one per
   // bank. A word stored whenever the RAM holds anything keeps the heads full
@@ -100,8 +104,9 @@ module sbr_free_list
     end
   end
 
-  // An arriving slot joins the heads directly when every stored word is
-  // fetched in this cycle and a head place is left beside them
+  // An arriving slot bypasses the RAM when every stored word is fetched in
+  // this cycle and a head place is left behind them. It joins the heads with
+  // those words, so the queue order is kept.
   assign stored_left = stored - CountW'(fetch);
   assign bypass = push && (stored_left == '0) && (32'(room) > 32'(fetch));
   assign write = push && !bypass;
@@ -146,6 +151,7 @@ module sbr_free_list
       stored       <= '0;
       fetch_q      <= '0;
       fetch_bank_q <= 1'b0;
+      bypass_q     <= 1'b0;
       head_count   <= '0;
       free_count   <= '0;
       available    <= '0;
@@ -157,15 +163,17 @@ module sbr_free_list
       stored       <= stored_left + CountW'(write);
       fetch_q      <= fetch;
       fetch_bank_q <= rd_ptr[0];
-      head_count   <= kept + HeadCountW'(fetch_q) + HeadCountW'(bypass);
-      free_count   <= free_count + CountW'(push) - CountW'(pops);
+      bypass_q     <= bypass;
+      head_count   <= kept + HeadCountW'(fetch_q) + HeadCountW'(bypass_q);
+      free_count   <= free_count + CountW'(write) + CountW'(bypass_q) - CountW'(pops);
       available    <= available + CountW'(fill_valid || release_valid) - CountW'(pops);
     end
   end
 
   // Shift out the taken heads, then append the fetched words and the
-  // arriving slot
+  // bypassed slot
   always_ff @(posedge clk) begin
+    bypass_slot_q <= push_slot;
     for (int i = 0; i < HeadDepth; i++) begin
       if (32'(i) + 32'(pops) < HeadDepth) begin
         heads[i] <= heads[i+32'(pops)];
@@ -175,8 +183,8 @@ module sbr_free_list
           heads[i] <= fetched[k];
         end
       end
-      if ((32'(i) == 32'(kept) + 32'(fetch_q)) && bypass) begin
-        heads[i] <= push_slot;
+      if ((32'(i) == 32'(kept) + 32'(fetch_q)) && bypass_q) begin
+        heads[i] <= bypass_slot_q;
       end
     end
   end
@@ -198,19 +206,21 @@ module sbr_free_list
   assert property (@(posedge clk) disable iff (!rst_n) pop_second |-> pop && second_valid);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(free_count) < CFG.SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> 32'(free_count) + 32'(bypass_q) < CFG.SLOTS);
 
   a_one_push :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fill_valid && (hold_valid[Stages-1] || release_valid)));
 
   a_heads_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(head_count) + 32'(fetch_q) <= HeadDepth);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(head_count) + 32'(fetch_q) + 32'(bypass_q) <= HeadDepth);
 
   // Every head place is taken while the RAM holds a word
   a_heads_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stored != '0) |-> 32'(head_count) + 32'(fetch_q) == HeadDepth);
+      (stored != '0) |-> 32'(head_count) + 32'(fetch_q) + 32'(bypass_q) == HeadDepth);
 
   // Two heads whenever two slots are free and past quarantine, also in the
   // cycle after two were taken
@@ -220,7 +230,7 @@ module sbr_free_list
 
   a_available :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(available) == 32'(free_count) + $countones(
+      32'(available) == 32'(free_count) + 32'(bypass_q) + $countones(
       hold_valid
   ));
 
