@@ -15,15 +15,14 @@ BUILDS = {
 }
 
 
-@pytest.mark.parametrize("name", sorted(BUILDS))
-def test_slot_alloc(name):
+def run_bench(name, module, folder):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     here = Path(__file__).resolve().parent
     root = here.parents[2]
     rtl = root / "rtl"
-    build = root / "build" / "alloc" / name
+    build = root / "build" / folder / name
     defines = BUILDS[name]
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
@@ -40,7 +39,7 @@ def test_slot_alloc(name):
     params = ",".join(str(defines[key]) for key in
                       ("SBR_SLOTS", "SBR_GROUPS", "SBR_MAX_WINDOW", "SBR_MAX_CHILDREN"))
     results = sim.test(
-        test_module="tb_slot_alloc",
+        test_module=module,
         hdl_toplevel="tb_slot_alloc",
         build_dir=build,
         test_dir=here,
@@ -49,3 +48,14 @@ def test_slot_alloc(name):
     )
     total, failed = cocotb_runner.get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tests failed"
+
+
+@pytest.mark.parametrize("name", sorted(BUILDS))
+def test_slot_alloc(name):
+    run_bench(name, "tb_slot_alloc", "alloc")
+
+
+# Child-order cases of the pipeline model at one op per cycle
+@pytest.mark.parametrize("name", sorted(BUILDS))
+def test_slot_alloc_cycle(name):
+    run_bench(name, "tb_slot_alloc_cycle", "alloc_cycle")
