@@ -21,7 +21,7 @@ BUILDS = {
 ONE_PER_TWO = r"^(?!(.*\.)?cycle_)"
 
 
-def run(name, spacing, test_filter):
+def run(name, module, spacing, test_filter=None):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -45,12 +45,12 @@ def run(name, spacing, test_filter):
     params = ",".join(str(defines[key]) for key in
                       ("SBR_SLOTS", "SBR_GROUPS", "SBR_MAX_WINDOW", "SBR_MAX_CHILDREN"))
     results = sim.test(
-        test_module="tb_slot_alloc",
+        test_module=module,
         hdl_toplevel="tb_slot_alloc",
         build_dir=build,
         test_dir=here,
         extra_env={"SBR_ALLOC_PARAMS": params, "SBR_ALLOC_SPACING": str(spacing)},
-        results_xml=str(build / f"results_{spacing}.xml"),
+        results_xml=str(build / f"results_{module}_{spacing}.xml"),
         test_filter=os.environ.get("SBR_ALLOC_FILTER", test_filter),
     )
     total, failed = cocotb_runner.get_results(results)
@@ -59,8 +59,14 @@ def run(name, spacing, test_filter):
 
 @pytest.mark.parametrize("name", sorted(BUILDS))
 def test_slot_alloc(name):
-    run(name, 2, ONE_PER_TWO)
+    run(name, "tb_slot_alloc", 2, ONE_PER_TWO)
 
 
 def test_slot_alloc_cycle():
-    run("small", 1, None)
+    run("small", "tb_slot_alloc", 1)
+
+
+# Child-order cases of the pipeline model at one op per cycle
+@pytest.mark.parametrize("name", sorted(BUILDS))
+def test_slot_alloc_child_order_cycle(name):
+    run(name, "tb_slot_alloc_cycle", 1)
