@@ -1129,12 +1129,12 @@ It waits and completes in push order with its own status.
 
 Walks and command ops are background ops. Background ops take the issue slots
 that no header wants, and at least one issue slot in four whenever they wait,
-whatever else waits. An issue slot is two cycles long. Among background ops,
+whatever else waits. An issue slot is one cycle long. Among background ops,
 walk ops go first, then other command ops, then expiries. An abort walk has
 one op per map copy (``2 x MAX_WINDOW``), and a clear walk one op per map
 position (``MAX_WINDOW``). Walks of all commands run one at a time.
 
-An abort completes within ``28 x MAX_WINDOW + 44`` cycles, which is 492
+An abort completes within ``14 x MAX_WINDOW + 44`` cycles, which is 268
 cycles at the default ``MAX_WINDOW`` of 16. The bound is counted from the
 write response of its ``CMD_PUSH`` to the completion being counted in
 ``COMPL_COUNT``, with the command queue otherwise empty and no other walk
@@ -1145,16 +1145,16 @@ terms below.
 Step                                                 Cycles
 ===================================================  =================
 command leaves the queue, ABORT op marks the group   16
-abort walk, 2 x MAX_WINDOW ops at 8 cycles           16 x MAX_WINDOW
-releases spawned by the walk, 2 cycles each          4 x MAX_WINDOW
+abort walk, 2 x MAX_WINDOW ops at 4 cycles           8 x MAX_WINDOW
+releases spawned by the walk, 1 cycle each           2 x MAX_WINDOW
 last release executed, used count zero seen          12
-clear walk, MAX_WINDOW ops at 8 cycles               8 x MAX_WINDOW
+clear walk, MAX_WINDOW ops at 4 cycles               4 x MAX_WINDOW
 final op and completion written                      16
 ===================================================  =================
 
 Each walk that runs or waits ahead of the abort adds at most its own length
-(``20 x MAX_WINDOW + 12`` cycles for an abort walk with its releases,
-``8 x MAX_WINDOW`` for a clear walk).
+(``10 x MAX_WINDOW + 12`` cycles for an abort walk with its releases,
+``4 x MAX_WINDOW`` for a clear walk).
 
 
 13  Registers
@@ -1328,10 +1328,11 @@ testbench must accept both.
        does not. In between the order is free. A modify's flip splits the
        headers the same way into old and new epoch. A command waits until
        every header accepted before its ``CMD_PUSH`` write has been decided,
-       at most the 8 headers that wait for issue (section 15.1). With the command
-       queue otherwise empty and no header waiting, a modify, retire or abort
-       marks its group DRAINING or ABORTING within 64 cycles of the
-       ``CMD_PUSH`` write response.
+       at most the 8 headers that wait for issue, which are decided within the
+       header decision lag of section 15.1. With the command queue otherwise
+       empty and no header waiting, a modify, retire or abort marks its group
+       DRAINING or ABORTING within 64 cycles of the ``CMD_PUSH`` write
+       response.
    * - two commands on one group
      - They run and complete in push order, with the exceptions of section
        12.4.
@@ -1405,21 +1406,21 @@ before it sends the next chunk at the same position.
 
 Headers share the op pipeline with spawned ops (receipt acks, releases, sent
 and poison ops), which are issued first, and with background ops. The
-pipeline issues one op every 2 cycles. When it falls behind, ingress holds
+pipeline issues one op in every cycle. When it falls behind, ingress holds
 ``s_axis_tready`` low on a header beat while 8 accepted headers wait for
 issue, so the lag of a header cannot grow with a long burst of short packets.
 
 The lag of a header is counted from the clock edge at which ``s_axis`` takes
 its header beat to the edge at which its decision is registered. It is 8
-cycles when nothing waits, and at most 105 cycles while every accepted packet
+cycles when nothing waits, and at most 57 cycles while every accepted packet
 spawns at most its receipt ack and one release and sent op, ``m_axis`` is not
 held, and no background op waits. The bound is made up of the terms below.
 
 ==========================================================  ======
 Term                                                        Cycles
 ==========================================================  ======
-8 waiting headers, each with its ack, release and sent op   64
-16 spawned ops already queued (the spawn queue depth)       32
+8 waiting headers, each with its ack, release and sent op   32
+16 spawned ops already queued (the spawn queue depth)       16
 issue and decision pipeline                                 9
 ==========================================================  ======
 
@@ -1490,10 +1491,10 @@ The targets below are measured by the tests at the default build
      - all traffic, summed in the arrival order of section 6.1 or in the
        child order of section 19
    * - one-row packets back to back taken at one packet per 4 cycles, and at
-       one packet per ``2 x n`` cycles when that is longer
+       one packet per ``n`` cycles when that is longer
      - ``n`` is the number of ops per packet, which is its header plus its
        share of the receipt acks, releases and sent ops it causes
-   * - header decision lag at most 105 cycles
+   * - header decision lag at most 57 cycles
      - the one-row traffic above, under the conditions of section 15.1
 
 The datapath takes ``LANES`` elements per cycle for every type. A 512-byte
@@ -1712,14 +1713,14 @@ REPLAY_CREDITS  4      replays outstanding at most
 N_r             8      rows of a replay, ``ceil(length / BEAT_BYTES)``, or
                        ``ceil(length / LANES)`` for FP8
 D_r             8      datapath cycles of a replay, ``4 x ceil(N_r / 4)``
-I               12     cycles from the decision that leaves a replay waiting to
+I               11     cycles from the decision that leaves a replay waiting to
                        the replay's own decision
 L_0             48     latency target of section 17
 ==============  =====  ==========================================================
 
-The issue term *I* is made up of 2 cycles for the rotating pick, at most 2
-cycles for an issue slot and 8 cycles from issue to decision. It grows by 2
-cycles for every spawned or background op issued ahead of the replay.
+The issue term *I* is made up of 2 cycles for the rotating pick, at most 1
+cycle for an issue slot and 8 cycles from issue to decision. It grows by 1
+cycle for every spawned or background op issued ahead of the replay.
 
 **Latency.** Let *k* be the number of replays of a chunk that are decided
 after its last contribution. The first result beat leaves at most
@@ -1728,14 +1729,14 @@ after its last contribution. The first result beat leaves at most
 
     L_0 + REPLAY_CREDITS x D_r + k x (D_r + I)
 
-cycles after the last beat of that contribution, which is ``80 + 20 k``
+cycles after the last beat of that contribution, which is ``80 + 19 k``
 cycles at the default build. In words, the result may wait for the normal
 latency, for the rows of the four replays of other chunks that can hold the
 reserved decision entries, and then, for each of its own replays, for that
 replay's rows at one per cycle and its issue through the slot-op pipeline.
 The bound holds for the traffic of the latency target in section 17. Each
 other chunk that has a replay waiting can put one replay ahead of each of the
-chunk's own, and adds ``D_r + 2`` cycles to it.
+chunk's own, and adds ``D_r + 1`` cycles to it.
 
 **Header lag.** Replays and the parking releases that follow them take issue
 slots ahead of the spawn queue and of headers, but after one of them the next
@@ -1745,32 +1746,33 @@ parking release, and the lag of a header is at most
 
 ::
 
-    105 + 2 x 49 = 203
+    57 + 49 = 106
 
 cycles under the conditions of section 15.1, whatever the length of the
 replays.
 
 **Abort.** Let *P* be the parked contributions of the group when the abort
 starts and *C* the number of its chunks that have any. The parked slots are
-released by a drainer that reads each such chunk's row of parking entries
-once and then releases one entry per cycle, in cycles that ops leave free,
-which is at least one cycle in two. The row read needs a cycle with no op in
-stage A, so the drainer asks op issue for an empty issue slot, which it gets
-at the background share within 16 cycles. A replay of the group that stage A has
-accepted before its chunk's release still ends in the datapath behind the
-other decisions waiting there, and its parking release then crosses the
-pipeline. The abort completes within
+released by a drainer that reads each such chunk's row of parking entries once
+and then releases one entry at a time. Ops leave no cycle free at one op per
+cycle, so the drainer asks op issue for an empty issue slot at background
+priority for the row read and for every entry it releases. It waits at most 4
+cycles for each entry and 8 cycles for each row read, and every chunk adds 2
+cycles more. A replay of the group that stage A has accepted before its
+chunk's release still ends in the datapath behind the other decisions waiting
+there, and its parking release then crosses the pipeline. The abort completes
+within
 
 ::
 
-    28 x MAX_WINDOW + 44 + 2 x P + 18 x C + R
+    14 x MAX_WINDOW + 44 + 4 x P + 10 x C + R
 
 cycles, counted as in section 12.5, where ``R = DEC_QUEUE_DEPTH x (ROWS + 1)
 + I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 36
 (32 packet entries and the 4 replay entries), so the bound is
-``492 + 2 x P + 18 x C`` cycles without a replay in flight and
-``828 + 2 x P + 18 x C`` with one, at the default build. Every parked entry of
-another group's chunk that is released ahead of the group's own adds 2
+``268 + 4 x P + 10 x C`` cycles without a replay in flight and
+``603 + 4 x P + 10 x C`` with one, at the default build. Every parked entry of
+another group's chunk that is released ahead of the group's own adds 4
 cycles. The replay term holds while the sources send each packet without
 pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of
 the replay holds the abort for the length of the pause.
