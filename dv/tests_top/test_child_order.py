@@ -27,9 +27,11 @@ NAMES = {FP32: "FP32", BF16: "BF16", FP16: "FP16", INT32: "INT32", E4M3: "E4M3",
 PARENT_PORT = 0x72
 TICK = 256
 DEC_QUEUE_DEPTH = 36
-REPLAY_ISSUE = 12
-# cycles of the abort bound for each chunk with parked entries: its gap and row read
-DRAIN_CHUNK = 18
+REPLAY_ISSUE = 11
+# cycles of the abort bound for each chunk with parked entries (its gap and row read)
+# and for each parked entry released
+DRAIN_CHUNK = 10
+DRAIN_ENTRY = 4
 
 # element type, code type and canonical NaN code of each floating-point format
 NUMPY_TYPES = {
@@ -458,8 +460,8 @@ class AbortWithParks(OrderTest):
         if used != 4 * children:
             raise TestFailure(f"g1 used {used} with four chunks parked, expected "
                               f"{4 * children}")
-        walk = 28 * self.config.max_window + 44
-        bound = walk + 2 * 4 * (children - 1) + DRAIN_CHUNK * 4
+        walk = 14 * self.config.max_window + 44
+        bound = walk + DRAIN_ENTRY * 4 * (children - 1) + DRAIN_CHUNK * 4
         took = await self.timed_abort(1)
         self.report("abort with parks, cycles", took)
         self.report("abort with parks, bound", bound)
@@ -470,7 +472,7 @@ class AbortWithParks(OrderTest):
         for seq in range(8):
             self.send(2, seq, 0, payloads[0])
         await self.drained(70)
-        bound = (walk + 2 * 8 * (children - 1) + DRAIN_CHUNK * 8
+        bound = (walk + DRAIN_ENTRY * 8 * (children - 1) + DRAIN_CHUNK * 8
                  + DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE)
         took = await self.timed_abort(2, wait=0)
         self.report("replays run of 8 x (n - 1)", await self.csr.read32(regs.REPLAYS))

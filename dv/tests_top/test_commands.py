@@ -236,7 +236,7 @@ class ParkingAndBusy(SbrTest):
 
 @pyuvm.test()
 class AbortBound(SbrTest):
-    """An abort of a busy group completes within 28 x MAX_WINDOW + 44 cycles under traffic."""
+    """An abort of a busy group completes within 14 x MAX_WINDOW + 44 cycles under traffic."""
 
     timeout_cycles = 300_000
 
@@ -256,7 +256,7 @@ class AbortBound(SbrTest):
         await self.drained(300)
         job.start()
         await self.cycles(500)
-        bound = 28 * cfg.max_window + 44
+        bound = 14 * cfg.max_window + 44
         worst = 0
         for attempt in range(2):
             self.csr.polling = False

@@ -13,9 +13,9 @@ from tb.bench import TestFailure, cycle_now
 from tb.traffic import make_payload
 
 # Stated lag bound and one-row packet rate
-LAG_BOUND = 105
+LAG_BOUND = 57
 ALONE_CYCLES_PER_PACKET = 4
-OP_CYCLES = 2
+OP_CYCLES = 1
 
 GROUPS = 16
 CHILDREN = 4

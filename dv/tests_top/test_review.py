@@ -23,9 +23,11 @@ TICK = 256
 # a replay waiting to its own decision
 DEC_QUEUE_DEPTH = 36
 REPLAY_CREDITS = 4
-REPLAY_ISSUE = 12
-# cycles of the abort bound for each chunk with parked entries: its gap and row read
-DRAIN_CHUNK = 18
+REPLAY_ISSUE = 11
+# cycles of the abort bound for each chunk with parked entries (its gap and row read)
+# and for each parked entry released
+DRAIN_CHUNK = 10
+DRAIN_ENTRY = 4
 
 
 # ----------------------------------------------------------------------------
@@ -145,7 +147,7 @@ class ReviewTest(SbrTest):
         return command, took
 
     def abort_bound(self):
-        return 28 * self.config.max_window + 44
+        return 14 * self.config.max_window + 44
 
     # --------------------------------------------------------------- quiesce
 
@@ -1188,7 +1190,8 @@ class ChildOrderReview(ReviewTest):
     def parked_abort_bound(self, parked, chunks, replay, others=0):
         """Abort bound with P parked entries in C chunks, a replay of the group in flight
         or not, and the parked entries of other groups released ahead of its own."""
-        bound = self.abort_bound() + 2 * (parked + others) + DRAIN_CHUNK * chunks
+        bound = (self.abort_bound() + DRAIN_ENTRY * (parked + others)
+                 + DRAIN_CHUNK * chunks)
         if replay:
             bound += DEC_QUEUE_DEPTH * (self.config.rows + 1) + REPLAY_ISSUE
         return bound

@@ -17,7 +17,7 @@ LATENCY_TARGET = 48
 # replays outstanding at most, and cycles from the decision that leaves a replay waiting
 # to its own decision
 REPLAY_CREDITS = 4
-REPLAY_ISSUE = 12
+REPLAY_ISSUE = 11
 HEADER_MASK = (1 << 128) - 1
 
 
