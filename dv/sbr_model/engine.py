@@ -198,6 +198,11 @@ class PendingCommand:
     status: int = None
     done: bool = False
     observed: bool = False
+    # a create that found its group FREE
+    created: bool = False
+    # an abort's view of its group as it started: state, configuration, used count,
+    # quota and the copy states of the map
+    before: tuple = None
 
 
 @dataclass
@@ -671,11 +676,51 @@ class Engine:
         last = group.last_push
         if (last is not None and not last.observed
                 and now - last.pushed_at < self.timing.command_window):
-            raise Ambiguous(f"g{group.number}: packet {now - last.pushed_at} cycles "
-                            "after a command to its group")
+            outcome = self._beside_command(group, packet, last)
+            if outcome is None:
+                raise Ambiguous(f"g{group.number}: packet {now - last.pushed_at} cycles "
+                                "after a command to its group")
+            return outcome
         if group.drained_at is not None and group.running is not None:
             return self._ingress_in_flip(group, packet)
         return self._decide(group, packet)
+
+    def _beside_command(self, group, packet, pending):
+        """A header that its group's command op may meet on either side.
+
+        Only headers that leave the same state in both orders are answered: a header
+        that a create drops, and a first contribution that an abort either refuses or
+        releases again with the rest of the group. Anything else returns None.
+        """
+        h = packet.header
+        opcode = pending.command.opcode
+        if opcode == regs.CMD_CREATE and pending.created and group.state == G_ACTIVE:
+            after = self._decide(group, packet, dry=True)
+            if after.reason == 0:
+                return None
+            reasons = {regs.GROUP_FREE, after.reason}
+            decided = after.reason
+        elif opcode == regs.CMD_ABORT and pending.before is not None \
+                and group.running is pending:
+            state, cfg, used, quota, copies = pending.before
+            if (state not in (G_ACTIVE, G_DRAINING) or h.result or h.epoch != cfg.epoch
+                    or h.child >= cfg.children or cfg.child_order):
+                return None
+            pos, copy, _lap = self.place(h.seq, cfg.window_log2)
+            if copies[pos] != (UNUSED, UNUSED):
+                return None
+            if state == G_DRAINING:
+                earlier = regs.DRAINING
+            elif used + 1 > quota or self.free_slots() < 1 + len(self.recent_releases):
+                return None
+            else:
+                earlier = 0
+            reasons = {earlier, regs.GROUP_ABORTING}
+            decided = regs.GROUP_ABORTING
+        else:
+            return None
+        self._count_header(h, reasons, counted=True, certain=False)
+        return Outcome(decided, frozenset(reasons))
 
     def _framing_bad(self, packet):
         beat_bytes = self.config.beat_bytes
@@ -1362,6 +1407,7 @@ class Engine:
                 group.used = 0
                 group.map = self._empty_map()
                 group.newest = {}
+                pending.created = True
                 self.counters.clear(lambda key: isinstance(key, tuple) and key[0] == "group"
                                     and key[1] == group.number)
                 self._complete(pending, regs.ST_OK)
@@ -1391,6 +1437,8 @@ class Engine:
         while group.parked:
             self._complete(group.parked.popleft(), regs.ST_ABORTED)
             self.park_count -= 1
+        copies = [(pair[0].state, pair[1].state) for pair in group.map]
+        pending.before = (group.state, group.cfg, group.used, group.quota, copies)
         group.state = G_ABORTING
         group.running = pending
         self.contexts += 1

@@ -512,6 +512,35 @@ def test_second_abort_is_bad_state_and_timeout_zero_never_expires():
     assert bench.engine.groups[17].state == "FREE"
 
 
+def test_header_beside_create_and_abort():
+    bench = Bench(SMALL)
+    bench.create(5, children=2, epoch=3)
+    first = bench.command(regs.CMD_ABORT, 5)
+    bench.settle(first)
+    # headers inside the command window of a create: dropped in either order
+    create = bench.command(regs.CMD_CREATE, 5, children=2, epoch=4, window_log2=1, quota=4,
+                           acc_timeout=100, wait_timeout=100)
+    outcome = bench.send(5, 0, 0, bf16_payload([1.0]), epoch=3, gap=2)
+    assert outcome.reason == regs.STALE_EPOCH
+    assert outcome.alternatives == {regs.GROUP_FREE, regs.STALE_EPOCH}
+    with pytest.raises(Ambiguous):
+        bench.send(5, 0, 0, bf16_payload([1.0]), epoch=4, gap=2)
+    bench.settle(create)
+    low, high = bench.engine.counters.bounds(("drop", regs.STALE_EPOCH))
+    assert (low, high) == (0, 1)
+    # a first contribution beside an abort is refused or released with the group
+    assert bench.send(5, 0, 0, bf16_payload([1.0]), epoch=4).reason == 0
+    abort = bench.command(regs.CMD_ABORT, 5)
+    outcome = bench.send(5, 1, 1, bf16_payload([1.0]), epoch=4, gap=2)
+    assert outcome.alternatives == {0, regs.GROUP_ABORTING}
+    # the chunk already opened is no first contribution
+    with pytest.raises(Ambiguous):
+        bench.send(5, 0, 1, bf16_payload([1.0]), epoch=4, gap=2)
+    bench.settle(abort)
+    assert bench.engine.groups[5].state == "FREE"
+    assert bench.engine.free_slots() == SMALL.slots
+
+
 def test_ecc_injection_single_and_double():
     bench = Bench()
     bench.create(18, children=2)
