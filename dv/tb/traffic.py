@@ -332,6 +332,41 @@ class Traffic(uvm_subscriber):
 
 
 # ----------------------------------------------------------------------------
+# Crowd of one-row packets
+# ----------------------------------------------------------------------------
+
+class Crowd:
+    """One-row packets of one-child groups, sent round robin over the groups.
+
+    Every packet completes its chunk and proves receipt of the chunk one window back,
+    which it releases, so a packet brings its header, an ack, a release and a sent op.
+    Four ops per four-cycle packet fill every issue slot, so case headers queued among
+    these packets wait for issue and then leave it right behind spawned ops or each
+    other.
+    """
+
+    def __init__(self, test, groups, window_log2=1, seed=0):
+        self.test = test
+        self.groups = list(groups)
+        self.window_log2 = window_log2
+        self.rng = np.random.default_rng(seed)
+        self.sent = 0
+
+    async def create(self):
+        for group in self.groups:
+            await self.test.create(group, children=1, window_log2=self.window_log2,
+                                   quota=2 << self.window_log2)
+
+    def send(self, count):
+        row = self.test.config.beat_bytes
+        for _ in range(count):
+            group = self.groups[self.sent % len(self.groups)]
+            seq = self.sent // len(self.groups)
+            self.test.send(group, seq, 0, make_payload(self.rng, arith.DT_BF16, row))
+            self.sent += 1
+
+
+# ----------------------------------------------------------------------------
 # Child order
 # ----------------------------------------------------------------------------
 

@@ -12,7 +12,8 @@ import pyuvm
 from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
 from tb.bench import TestFailure, cycle_now, inject_word
-from tb.traffic import FP8_NUMPY, Job, Parent, int_sum, make_payload
+from tb.traffic import FP8_NUMPY, Crowd, Job, Parent, int_sum, make_payload
+from test_header_lag import LagMonitor
 
 FP32 = arith.DT_FP32
 BF16 = arith.DT_BF16
@@ -778,3 +779,143 @@ class ReverseWidest(OrderTest):
         await self.expect_register("PARKS", regs.PARKS, 4 * (children - 1))
         await self.expect_register("REPLAYS", regs.REPLAYS, 4 * (children - 1))
         await self.free_all([1])
+
+
+# ----------------------------------------------------------------------------
+# Ops meeting in consecutive issue slots
+# ----------------------------------------------------------------------------
+
+class CrowdedOrderTest(OrderTest):
+    """Child-order cases beside a crowd of one-row packets that keeps op issue busy.
+
+    The ports cannot place an op in an exact issue slot, so each case is repeated with
+    its headers shifted by a few crowd packets.
+    """
+
+    async def start_crowd(self):
+        groups = range(self.config.groups - 6, self.config.groups)
+        self.crowd = Crowd(self, groups, seed=500 + SEED)
+        await self.crowd.create()
+        self.rng = np.random.default_rng(510 + SEED)
+        self.lag = LagMonitor(self.dut)
+
+    def report_waits(self):
+        """Header lags of the run; a lag above 8 cycles is a wait for issue."""
+        lags = self.lag.lags(0, len(self.lag.beats))
+        self.report("worst header lag (cycles)", max(lags))
+        self.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
+
+    def rows(self, count):
+        return [spread_payload(self.rng, BF16, self.config.beat_bytes) for _ in range(count)]
+
+
+@pyuvm.test()
+class HeaderBehindReplay(CrowdedOrderTest):
+    """C6: the last child's header right behind the replay of its chunk's parked child."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 1
+        chunks = 4
+        await self.create_ordered(group, children=3, window_log2=2, quota=2 * chunks)
+        payloads = {seq: self.rows(3) for seq in range(chunks)}
+        for seq in range(chunks):
+            self.send(group, seq, 1, payloads[seq][1], dtype=BF16)
+        self.crowd.send(8)
+        # child 0 folds and starts the replay of child 1; child 2 follows after zero to
+        # three crowd packets
+        for seq in range(chunks):
+            self.send(group, seq, 0, payloads[seq][0], dtype=BF16)
+            self.crowd.send(seq)
+            self.send(group, seq, 2, payloads[seq][2], dtype=BF16)
+            self.crowd.send(2)
+        self.crowd.send(4)
+        await self.drained(300)
+        await self.settle()
+        for seq in range(chunks):
+            self.expect_payload(self.one(group, seq, "down"),
+                                reference(SUM, BF16, payloads[seq]), "child-order result")
+        await self.expect_register("PARKS", regs.PARKS, chunks)
+        await self.expect_register("REPLAYS", regs.REPLAYS, chunks)
+        self.report_waits()
+
+
+@pyuvm.test()
+class OpeningParksBackToBack(CrowdedOrderTest):
+    """C8: two first contributions that open their chunks by parking, back to back."""
+
+    async def body(self):
+        await self.start_crowd()
+        groups = (1, 2, 3, 4)
+        payloads = {}
+        for group in groups:
+            await self.create_ordered(group, children=3, window_log2=1, quota=4)
+            for seq in (0, 1):
+                payloads[group, seq] = self.rows(3)
+        self.crowd.send(8)
+        for index, group in enumerate(groups):
+            self.send(group, 0, 1, payloads[group, 0][1], dtype=BF16)
+            self.crowd.send(index % 2)
+            self.send(group, 1, 1, payloads[group, 1][1], dtype=BF16)
+            self.crowd.send(2)
+        self.crowd.send(4)
+        await self.drained(100)
+        for group in groups:
+            for seq in (0, 1):
+                self.expect_reason(group, seq, 1, 0)
+            used = await self.status(group) & 0x7FF
+            if used != 4:
+                raise TestFailure(f"g{group}: used {used} after two opening parks, expected 4")
+
+        for group in groups:
+            for seq in (0, 1):
+                self.send(group, seq, 0, payloads[group, seq][0], dtype=BF16)
+                self.send(group, seq, 2, payloads[group, seq][2], dtype=BF16)
+        await self.drained(300)
+        await self.settle()
+        for group in groups:
+            for seq in (0, 1):
+                self.expect_payload(self.one(group, seq, "down"),
+                                    reference(SUM, BF16, payloads[group, seq]),
+                                    "child-order result")
+        self.report_waits()
+
+
+@pyuvm.test()
+class AbortParksUnderCrowd(CrowdedOrderTest):
+    """C9: abort of a group with parked entries while other groups' headers wait."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 1
+        children = min(4, self.config.max_children)
+        await self.create_ordered(group, children=children, window_log2=1, quota=8)
+        # children 2 and 1 of chunks 0 and 1 park: two entries in each chunk
+        for seq in (0, 1):
+            for child in (2, 1):
+                self.send(group, seq, child, self.rows(1)[0], dtype=BF16)
+        await self.drained(100)
+        used = await self.status(group) & 0x7FF
+        if used != 6:
+            raise TestFailure(f"g{group}: used {used} with four parked entries, expected 6")
+
+        walk = 14 * self.config.max_window + 44
+        bound = walk + DRAIN_ENTRY * 4 + DRAIN_CHUNK * 2
+        # enough crowd packets to keep a header waiting well past the bound
+        self.crowd.send(40 + bound // 2)
+        await self.cycles(60)
+        took = await self.timed_abort(group, wait=0)
+        busy = not self.env.ingress.idle.is_set()
+        self.report("abort with parks under the crowd, cycles", took)
+        self.report("abort with parks under the crowd, bound", bound)
+        await self.drained(300)
+        await self.settle()
+        for crowd_group in self.crowd.groups:
+            values = await self.csr.group_counters(crowd_group)
+            if values["drops"]:
+                self.defer(f"crowd g{crowd_group} dropped {values['drops']} headers")
+        self.report_waits()
+        if not busy:
+            raise TestFailure("crowd traffic ended before the abort completed")
+        if took > bound:
+            raise TestFailure(f"abort with parked entries took {took} cycles, bound {bound}")

@@ -5,12 +5,14 @@
 import random
 
 import cocotb
+import numpy as np
 import pyuvm
 
-from sbr_model import regs
+from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
 from tb.bench import TestFailure, cycle_now
-from tb.traffic import Job
+from tb.traffic import Crowd, Job, make_payload
+from test_header_lag import LagMonitor
 
 P = b"\x80\x3f" * 64
 
@@ -435,3 +437,205 @@ class RetireBehindHeaderBurst(CommandBehindHeaderBurst):
 class QuotaCutBehindHeaderBurst(CommandBehindHeaderBurst):
     opcode = regs.CMD_SET_QUOTA
     fields = dict(quota=0)
+
+
+# ----------------------------------------------------------------------------
+# Ops meeting in consecutive issue slots
+# ----------------------------------------------------------------------------
+
+class MeetingTest(SbrTest):
+    """Case groups beside a crowd of one-row packets that keeps op issue busy.
+
+    The ports cannot place an op in an exact issue slot. The crowd makes the case
+    headers wait for issue, so they leave it right behind spawned ops, command ops and
+    each other, and each case is repeated with the ops shifted by a few cycles.
+    """
+
+    async def start_crowd(self):
+        groups = range(self.config.groups - 6, self.config.groups)
+        self.crowd = Crowd(self, groups, seed=300 + SEED)
+        await self.crowd.create()
+        self.rng = np.random.default_rng(400 + SEED)
+        self.lag = LagMonitor(self.dut)
+
+    def report_waits(self):
+        """Header lags of the run; a lag above 8 cycles is a wait for issue."""
+        lags = self.lag.lags(0, len(self.lag.beats))
+        self.report("worst header lag (cycles)", max(lags))
+        self.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
+
+    def row(self):
+        return make_payload(self.rng, arith.DT_BF16, self.config.beat_bytes)
+
+    async def push_beside(self, command, group, lead, limit=20000):
+        """Push once the next header of the group is taken and `lead` cycles more."""
+        first = len(self.env.ingress.headers)
+        async with self.csr.lock:
+            for index, word in enumerate(command.words()):
+                await self.csr.write32(regs.CMD0 + 4 * index, word)
+            start = cycle_now()
+            while not any(g == group for _when, g in self.env.ingress.headers[first:]):
+                if cycle_now() - start > limit:
+                    raise TestFailure(f"no header of g{group} taken in {limit} cycles")
+                await self.cycles(1)
+            await self.cycles(lead)
+            if await self.csr.write(regs.CMD_PUSH, 1):
+                raise TestFailure(f"{regs.CMD_NAMES[command.opcode]} g{group} refused")
+            self.csr.ap.write(("command", cycle_now(), command))
+        return command
+
+    async def expect_used(self, group, want, when):
+        used, _state, _quota = await group_status(self, group)
+        model = self.model.groups[group].used
+        if used != want or model != want:
+            self.defer(f"g{group} {when}: GRP_STATUS used {used}, model {model}, "
+                       f"expected {want}")
+
+    def expect_results(self, group, count):
+        results = len(self.seen(group, kind="down"))
+        if results != count:
+            self.defer(f"g{group}: {results} results, expected {count}")
+
+
+@pyuvm.test()
+class HeaderBehindCreate(MeetingTest):
+    """C1: old-epoch headers right behind the create of their FREE group take no slot."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 1
+        epoch = 20
+        await self.create(group, children=2, epoch=epoch, quota=4)
+        await self.command(regs.CMD_ABORT, group)
+        for attempt, lead in enumerate(range(0, 12, 2)):
+            fresh = epoch + 1
+            # old-epoch headers between crowd packets, so that one of them is likely
+            # issued in the slot after the CREATE op
+            self.crowd.send(8)
+            for _ in range(6):
+                self.send(group, 0, 0, self.row(), epoch=epoch)
+                self.crowd.send(1)
+            fields = dict(ROOT, children=2, epoch=fresh, quota=4, mcast_group=0x4000 + group)
+            command = regs.Command(regs.CMD_CREATE, group, self.next_tag(),
+                                   regs.GroupConfig(**fields))
+            await self.push_beside(command, group, lead)
+            if await self.wait_completion(command) != regs.ST_OK:
+                raise TestFailure(f"create of g{group} epoch {fresh} failed")
+            await self.drained(100)
+            await self.expect_used(group, 0, f"after the create with lead {lead}")
+
+            # the new epoch opens chunk 0 and completes it with no old contribution
+            self.send(group, 0, 0, self.row(), epoch=fresh)
+            self.crowd.send(1)
+            self.send(group, 0, 1, self.row(), epoch=fresh)
+            await self.drained(300)
+            self.expect_results(group, attempt + 1)
+            await self.command(regs.CMD_ABORT, group)
+            epoch = fresh
+        self.report_waits()
+
+
+@pyuvm.test()
+class AllocationsBackToBack(MeetingTest):
+    """C3: first contributions of two chunks back to back, and an abort right behind one."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 2
+        await self.create(group, children=2, window_log2=2, quota=8)
+        self.crowd.send(8)
+        for seq in range(0, 4, 2):
+            self.send(group, seq, 0, self.row())
+            self.send(group, seq + 1, 0, self.row())
+            self.crowd.send(2)
+        self.crowd.send(4)
+        await self.drained(100)
+        await self.expect_used(group, 4, "after four first contributions")
+        for seq in range(4):
+            self.send(group, seq, 1, self.row())
+        self.crowd.send(4)
+        await self.drained(300)
+        self.expect_results(group, 4)
+
+        # an abort pushed around the first contribution of chunk 1
+        group = 3
+        for epoch, lead in enumerate(range(0, 10, 2)):
+            await self.create(group, children=2, window_log2=2, quota=8, epoch=epoch)
+            self.send(group, 0, 0, self.row(), epoch=epoch)
+            await self.drained(50)
+            self.crowd.send(8)
+            self.send(group, 1, 1, self.row(), epoch=epoch)
+            self.crowd.send(4)
+            command = regs.Command(regs.CMD_ABORT, group, self.next_tag())
+            await self.push_beside(command, group, lead)
+            if await self.wait_completion(command) != regs.ST_OK:
+                raise TestFailure(f"abort of g{group} with lead {lead} failed")
+            await self.drained(100)
+            await self.expect_used(group, 0, f"after the abort with lead {lead}")
+        self.report_waits()
+
+
+@pyuvm.test()
+class RetransmitBackToBack(MeetingTest):
+    """C4: a first contribution and its retransmission one and two issue slots apart."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 4
+        await self.create(group, children=2, window_log2=2, quota=4)
+        self.crowd.send(8)
+        for seq in range(4):
+            payload = self.row()
+            self.send(group, seq, 0, payload)
+            self.crowd.send(seq % 2)
+            self.send(group, seq, 0, payload, retransmit=seq // 2)
+            self.crowd.send(2)
+        self.crowd.send(4)
+        await self.drained(100)
+        for seq in range(4):
+            self.expect_reason(group, seq, 0, 0, index=0)
+            self.expect_reason(group, seq, 0, regs.DUPLICATE, index=1)
+        await self.expect_used(group, 4, "after the retransmissions")
+        for seq in range(4):
+            self.send(group, seq, 1, self.row())
+        await self.drained(300)
+        self.expect_results(group, 4)
+        self.report_waits()
+
+
+@pyuvm.test()
+class CreateBehindClearWalk(MeetingTest):
+    """C5: a create parked behind an abort starts right after its clear walk and free."""
+
+    async def body(self):
+        group = 5
+        self.rng = np.random.default_rng(410 + SEED)
+        await self.create(group, children=2, window_log2=1, quota=4, epoch=30)
+        # chunk 1 released by the receipts of chunk 3, chunk 3 held, chunk 0 open
+        for seq in (1, 3):
+            self.send(group, seq, 0, self.row(), epoch=30)
+            self.send(group, seq, 1, self.row(), epoch=30)
+            await self.drained(300)
+        self.send(group, 0, 0, self.row(), epoch=30)
+        await self.drained(100)
+        await self.expect_used(group, 2, "before the abort")
+
+        # with no traffic the walk, the free and the create take consecutive slots
+        abort = await self.push(regs.CMD_ABORT, group)
+        fields = dict(ROOT, children=2, window_log2=1, quota=4, epoch=31,
+                      mcast_group=0x4000 + group)
+        create = await self.push(regs.CMD_CREATE, group, **fields)
+        for command in (abort, create):
+            if await self.wait_completion(command) != regs.ST_OK:
+                raise TestFailure(f"{regs.CMD_NAMES[command.opcode]} of g{group} failed")
+        await self.cycles(100)
+        await self.expect_used(group, 0, "after the create")
+        for seq in (0, 1):
+            self.send(group, seq, 0, self.row(), epoch=31)
+        await self.drained(100)
+        for seq in (0, 1):
+            self.expect_reason(group, seq, 0, 0)
+        for seq in (0, 1):
+            self.send(group, seq, 1, self.row(), epoch=31)
+        await self.drained(300)
+        self.expect_results(group, 4)
