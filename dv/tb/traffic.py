@@ -13,7 +13,7 @@ from pyuvm import uvm_subscriber
 from sbr_model import arith
 from sbr_model.packet import Header, Ingress, max_payload
 
-from .bench import PERIOD_NS, TestFailure
+from .bench import PERIOD_NS, LagMonitor, TestFailure
 
 
 # ----------------------------------------------------------------------------
@@ -329,6 +329,48 @@ class Traffic(uvm_subscriber):
         else:
             self.copies.append(packet)
             job.on_result(packet, [h.child])
+
+
+# ----------------------------------------------------------------------------
+# Crowd of one-row packets
+# ----------------------------------------------------------------------------
+
+class Crowd:
+    """One-row packets of one-child groups, sent round robin over the groups.
+
+    Every packet completes its chunk and proves receipt of the chunk one window back,
+    which it releases, so a packet brings its header, an ack, a release and a sent op.
+    Four ops per four-cycle packet fill every issue slot, so case headers queued among
+    these packets wait for issue and then leave it right behind spawned ops or each
+    other.
+    """
+
+    def __init__(self, test, groups, window_log2=1, seed=0):
+        self.test = test
+        self.groups = list(groups)
+        self.window_log2 = window_log2
+        self.rng = np.random.default_rng(seed)
+        self.sent = 0
+
+    async def create(self):
+        for group in self.groups:
+            await self.test.create(group, children=1, window_log2=self.window_log2,
+                                   quota=2 << self.window_log2)
+        self.lag = LagMonitor(self.test.dut)
+
+    def report_waits(self):
+        """Header lags since the crowd was created; above 8 cycles a header waited."""
+        lags = self.lag.lags(0, len(self.lag.beats))
+        self.test.report("worst header lag (cycles)", max(lags))
+        self.test.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
+
+    def send(self, count):
+        row = self.test.config.beat_bytes
+        for _ in range(count):
+            group = self.groups[self.sent % len(self.groups)]
+            seq = self.sent // len(self.groups)
+            self.test.send(group, seq, 0, make_payload(self.rng, arith.DT_BF16, row))
+            self.sent += 1
 
 
 # ----------------------------------------------------------------------------
