@@ -289,36 +289,58 @@ module sbr_reliability
   // either pushed or dropped once. Since the queue was last empty, drops
   // therefore number at most one per cycle plus the 16 copies queued then,
   // against one pop per cycle, so 32 places are enough; asserted below.
-  cnt_evt_t                    drop_evt     [EventSources];
-  logic     [EventSources-1:0] drop_push;
-  cnt_evt_t                    event_mem    [  EventDepth];
-  logic     [   EventPtrW-1:0] event_head;
-  logic     [   EventPtrW-1:0] event_tail;
-  logic     [ EventCountW-1:0] event_count;
-  logic     [ EventCountW-1:0] event_pushes;
-  logic                        event_pop;
+  // A place keeps only what the record shows
+  typedef struct packed {
+    logic               copy;
+    logic [GROUP_W-1:0] group;
+    logic [SLOT_W-1:0]  slot;
+    logic [SEQ_W-1:0]   seq;
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
+  } drop_rec_t;
+
+  drop_rec_t                    drop_rec     [EventSources];
+  logic      [EventSources-1:0] drop_push;
+  drop_rec_t                    event_mem    [  EventDepth];
+  drop_rec_t                    event_next;
+  cnt_evt_t                     event_out;
+  logic      [   EventPtrW-1:0] event_head;
+  logic      [   EventPtrW-1:0] event_tail;
+  logic      [ EventCountW-1:0] event_count;
+  logic      [ EventCountW-1:0] event_pushes;
+  logic                         event_pop;
 
   always_comb begin
-    drop_push = {bld_notify_drop, notify_drop, copy_drop};
-    for (int k = 0; k < EventSources; k++) begin
-      drop_evt[k]             = '0;
-      drop_evt[k].kind        = CE_NONE;
-      drop_evt[k].group_valid = 1'b1;
-      drop_evt[k].reason      = DROP_NONE;
-      drop_evt[k].fault       = EV_NOTIFY_DROPPED;
-    end
-    drop_evt[0].group = copy_req.meta.group;
-    drop_evt[0].fault = EV_COPY_DROPPED;
-    drop_evt[0].slot  = copy_req.slot;
-    drop_evt[0].seq   = copy_req.meta.seq;
-    drop_evt[1].group = notify_req.group;
-    drop_evt[1].seq   = notify_req.seq;
-    drop_evt[1].mcast = notify_req.mcast;
-    drop_evt[1].dest  = notify_req.dest;
-    drop_evt[2].group = bld_notify.group;
-    drop_evt[2].seq   = bld_notify.seq;
-    drop_evt[2].mcast = bld_notify.mcast;
-    drop_evt[2].dest  = bld_notify.dest;
+    drop_push         = {bld_notify_drop, notify_drop, copy_drop};
+    drop_rec[0]       = '0;
+    drop_rec[1]       = '0;
+    drop_rec[2]       = '0;
+    drop_rec[0].copy  = 1'b1;
+    drop_rec[0].group = copy_req.meta.group;
+    drop_rec[0].slot  = copy_req.slot;
+    drop_rec[0].seq   = copy_req.meta.seq;
+    drop_rec[1].group = notify_req.group;
+    drop_rec[1].seq   = notify_req.seq;
+    drop_rec[1].mcast = notify_req.mcast;
+    drop_rec[1].dest  = notify_req.dest;
+    drop_rec[2].group = bld_notify.group;
+    drop_rec[2].seq   = bld_notify.seq;
+    drop_rec[2].mcast = bld_notify.mcast;
+    drop_rec[2].dest  = bld_notify.dest;
+  end
+
+  always_comb begin
+    event_next            = event_mem[event_head];
+    event_out             = '0;
+    event_out.kind        = CE_NONE;
+    event_out.group_valid = 1'b1;
+    event_out.group       = event_next.group;
+    event_out.reason      = DROP_NONE;
+    event_out.fault       = event_next.copy ? EV_COPY_DROPPED : EV_NOTIFY_DROPPED;
+    event_out.slot        = event_next.slot;
+    event_out.seq         = event_next.seq;
+    event_out.mcast       = event_next.mcast;
+    event_out.dest        = event_next.dest;
   end
 
   always_comb begin
@@ -340,7 +362,7 @@ module sbr_reliability
     end else begin
       evt_valid <= event_pop;
       if (event_pop) begin
-        evt        <= event_mem[event_head];
+        evt        <= event_out;
         event_head <= event_head + 1'b1;
       end
       event_tail  <= event_tail + EventPtrW'(event_pushes);
@@ -361,7 +383,7 @@ module sbr_reliability
   always_ff @(posedge clk) begin
     for (int k = 0; k < EventSources; k++) begin
       if (drop_push[k]) begin
-        event_mem[event_at[k]] <= drop_evt[k];
+        event_mem[event_at[k]] <= drop_rec[k];
       end
     end
   end
