@@ -533,6 +533,20 @@ module sbr_counters
   a_one_bump :
   assert property (@(posedge clk) disable iff (!rst_n) two_bumps == '0);
 
+  // A bump moves its own counter and at most GRP_RETRANSMITS beside it
+  logic [Sources-1:0] bad_mask;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      bad_mask[s] = bump_valid[s] &&
+          ((bump[s].mask == '0) || ($countones(bump[s].mask) > 2) ||
+           (($countones(bump[s].mask) == 2) && !bump[s].mask[PC_RETRANSMITS]));
+    end
+  end
+
+  a_bump_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_mask == '0);
+
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy_q |-> !issue.valid);
 `endif
