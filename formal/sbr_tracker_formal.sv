@@ -229,7 +229,7 @@ module sbr_tracker_formal
   // Stage A's view when an op is presented: the slot model with the allocation
   // or release execution of the op one cycle ahead, which the tracker has not
   // yet decided
-  slot_model_t                ahead             [CFG.SLOTS];
+  slot_model_t                ahead         [CFG.SLOTS];
   logic        [SlotBits-1:0] decide_slot;
   logic        [SlotBits-1:0] decide_target;
 
@@ -351,7 +351,7 @@ module sbr_tracker_formal
 
   assign a2t_valid = a2t_request && candidate_legal && init_done &&
       ((ISSUE_GAP == 1) || !decide_valid);
-  assign a2t       = candidate;
+  assign a2t = candidate;
 
   // Staleness of the op being decided against the slot it names, with the
   // decision of the op one cycle ahead already in the model
