@@ -255,41 +255,28 @@ module sbr_tracker_output
   // cycle without an event, because headers can now be decided back to back.
   // Sixteen entries hold the longest run of headers with T set: the 8 waiting
   // headers and those that arrive while they are issued, one per two cycles.
+  // The counters read only the group of this event, so only the group is kept.
   localparam int RetransmitDepth = 16;
 
-  typedef struct packed {
-    logic [GROUP_W-1:0] group;
-    drop_e              reason;
-    logic [SLOT_W-1:0]  slot;
-    logic [SEQ_W-1:0]   seq;
-  } retransmit_t;
+  logic     [GROUP_W-1:0] retransmit_group;
+  logic                   retransmit_full;
+  logic                   retransmit_empty;
+  logic                   retransmit_pop;
+  cnt_evt_t               retransmit_evt;
 
-  localparam int RetransmitW = $bits(retransmit_t);
-
-  retransmit_t retransmit_in;
-  retransmit_t retransmit_head;
-  logic        retransmit_full;
-  logic        retransmit_empty;
-  logic        retransmit_pop;
-  cnt_evt_t    retransmit_evt;
-
-  assign retransmit_in.group  = next_evt.group;
-  assign retransmit_in.reason = next_evt.reason;
-  assign retransmit_in.slot   = next_evt.slot;
-  assign retransmit_in.seq    = next_evt.seq;
-  assign retransmit_pop       = !next_evt_valid && !retransmit_empty;
+  assign retransmit_pop = !next_evt_valid && !retransmit_empty;
 
   sbr_fifo #(
-      .WIDTH(RetransmitW),
+      .WIDTH(GROUP_W),
       .DEPTH(RetransmitDepth)
   ) u_retransmit_fifo (
       .clk  (clk),
       .rst_n(rst_n),
       .push (next_retransmit_valid),
-      .wdata(retransmit_in),
+      .wdata(stage_a2t.op.group),
       .full (retransmit_full),
       .pop  (retransmit_pop),
-      .rdata(retransmit_head),
+      .rdata(retransmit_group),
       .empty(retransmit_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       .count()
@@ -300,10 +287,7 @@ module sbr_tracker_output
     retransmit_evt             = '0;
     retransmit_evt.kind        = CE_RETRANSMIT;
     retransmit_evt.group_valid = 1'b1;
-    retransmit_evt.group       = retransmit_head.group;
-    retransmit_evt.reason      = retransmit_head.reason;
-    retransmit_evt.slot        = retransmit_head.slot;
-    retransmit_evt.seq         = retransmit_head.seq;
+    retransmit_evt.group       = retransmit_group;
   end
 
   // ==========================================================================

@@ -1165,3 +1165,33 @@ async def parks_replays_and_parking_releases_back_to_back(dut):
     await bench.prel(third)
     await bench.settle(cycles=16)
     assert not bench.model.pending
+
+
+@cocotb.test()
+async def retransmissions_back_to_back(dut):
+    """Headers with T set in consecutive cycles, each with its second counter event
+    held until a cycle without an event, and a fault event among them."""
+    bench = Bench(dut, seed=65)
+    await bench.start()
+    bench.configure(64, children=4, window_log2=2, acc_timeout=3)
+    bench.configure(65, children=2, window_log2=1, acc_timeout=3)
+    bench.now = 10
+
+    burst = [hdr_op(bench, 64, seq, child, retransmit=1)
+             for seq in range(3) for child in range(4)]
+    burst += [hdr_op(bench, 65, 0, 0, retransmit=1), hdr_op(bench, 65, 0, 0, retransmit=1)]
+    expects = await back_to_back(bench, burst)
+    assert all(len(e.events) == 2 for e in expects)
+    assert all(e.dec["complete"] for e in expects[3:12:4])
+    assert reason(expects[-1]) == C["DROP_DUPLICATE"]
+    assert bench.most_late_events >= len(burst)
+
+    # an expiry and a poison in the cycles behind, while the queue drains
+    bench.now = 20
+    chunk = slot_of(bench, 65, 0)
+    tail = await back_to_back(bench, [
+        bench.stage_a.ref("OK_EXPIRE", chunk), hdr_op(bench, 64, 3, 0, retransmit=1),
+        bench.stage_a.ref("OK_POISON", slot_of(bench, 64, 3), reason=C["NT_POISON"])])
+    assert tail[0].events[0]["kind"] == C["CE_ERROR"] and len(tail[1].events) == 2
+    assert tail[2].events[0]["kind"] == C["CE_ERROR"]
+    await bench.settle()

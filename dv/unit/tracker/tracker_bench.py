@@ -311,6 +311,7 @@ class Bench:
         self.checked = 0
         # Second counter events, each with the first edge at which it may leave
         self.late_events = deque()
+        self.most_late_events = 0
         self.tally = Counter()
         # Op issue's side of the replay handshake
         self.take_replays = True
@@ -451,6 +452,7 @@ class Bench:
             due["evt"] = expect.events[0]
         for event in expect.events[1:]:
             self.late_events.append((sample + 2, event))
+        self.most_late_events = max(self.most_late_events, len(self.late_events))
         for pulse in PULSES:
             if getattr(expect, pulse):
                 due[pulse] = True

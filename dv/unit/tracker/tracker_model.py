@@ -311,8 +311,10 @@ class TrackerModel:
         first = dict(kind=C["CE_ACCEPTED"] if accepted else C["CE_DROP"], group_valid=1,
                      group=a2t["op"]["group"], reason=reason, fault=0, seq=h["seq"])
         out.events.append(first)
+        # The retransmission count needs only the group
         if h["retransmit"] and reason != C["DROP_RETRANSMIT"]:
-            out.events.append(dict(first, kind=C["CE_RETRANSMIT"]))
+            out.events.append(dict(kind=C["CE_RETRANSMIT"], group_valid=1,
+                                   group=a2t["op"]["group"], reason=0, fault=0, seq=0, slot=0))
 
     def _replay(self, a2t, now, out):
         target = a2t["op"]["target"]
