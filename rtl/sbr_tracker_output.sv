@@ -255,7 +255,9 @@ module sbr_tracker_output
   // cycle without an event, because headers can now be decided back to back.
   // Sixteen entries hold the longest run of headers with T set: the 8 waiting
   // headers and those that arrive while they are issued, one per two cycles.
-  // The counters read only the group of this event, so only the group is kept.
+  // Expiry and poison events taking the free cycles of such a run can still
+  // fill it, which a_retransmit_room reports. The counters read only the
+  // group of this event, so only the group is kept.
   localparam int RetransmitDepth = 16;
 
   logic     [GROUP_W-1:0] retransmit_group;
