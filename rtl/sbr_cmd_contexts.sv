@@ -474,6 +474,13 @@ module sbr_cmd_contexts
   a_walk_no_interleave :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_ok);
 
+  // The abort bound counts each walk op from the one before it, so the port
+  // offers the next walk op in the cycle after one is taken
+  a_walk_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      op_valid && op_ready && (op.kind == OK_WALK) && !op.cmd.last |=>
+      op_valid && (op.kind == OK_WALK));
+
   a_rsp_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cmd_rsp_valid |-> $onehot(
       rsp_match & ctx_phase_mask(cmd_rsp.is_walk)
