@@ -334,23 +334,28 @@ module sbr_op_issue
 `ifndef SYNTHESIS
   // Wait bounds. A background op or a gap waits at most two background turns
   // of four slots, and a parking release at most two slots, one yielded to a
-  // header and one forced to the background.
+  // header and one forced to the background. A command op that no gap passes
+  // waits at most one turn, the walk-op term of the abort bound.
   localparam int BgWait = 2 * BgShare * IssueSpacing;
+  localparam int TurnWait = BgShare * IssueSpacing;
   localparam int PrelWait = 3 * IssueSpacing;
 
   int unsigned gap_wait;
   int unsigned cmd_op_wait;
+  logic        cmd_op_passed;
   int unsigned prel_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_wait    <= 0;
-      cmd_op_wait <= 0;
-      prel_wait   <= 0;
+      gap_wait      <= 0;
+      cmd_op_wait   <= 0;
+      cmd_op_passed <= 1'b0;
+      prel_wait     <= 0;
     end else begin
-      gap_wait    <= (gap_valid && !gap_ready) ? gap_wait + 1 : 0;
-      cmd_op_wait <= (cmd_op_valid && !cmd_op_ready) ? cmd_op_wait + 1 : 0;
-      prel_wait   <= (prel_waiting && !pick_prel) ? prel_wait + 1 : 0;
+      gap_wait      <= (gap_valid && !gap_ready) ? gap_wait + 1 : 0;
+      cmd_op_wait   <= (cmd_op_valid && !cmd_op_ready) ? cmd_op_wait + 1 : 0;
+      cmd_op_passed <= cmd_op_valid && !cmd_op_ready && (cmd_op_passed || gap_ready);
+      prel_wait     <= (prel_waiting && !pick_prel) ? prel_wait + 1 : 0;
     end
   end
 
@@ -358,7 +363,8 @@ module sbr_op_issue
   assert property (@(posedge clk) disable iff (!rst_n) gap_wait < BgWait);
 
   a_cmd_op_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_op_wait < BgWait);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_op_wait < (cmd_op_passed ? BgWait : TurnWait));
 
   a_prel_wait :
   assert property (@(posedge clk) disable iff (!rst_n) prel_wait < PrelWait);
