@@ -369,7 +369,7 @@ module sbr_op_issue
   a_prel_wait :
   assert property (@(posedge clk) disable iff (!rst_n) prel_wait < PrelWait);
 
-  // A granted gap is one issue slot with no op
+  // A gap granted in a cycle leaves the op output empty in the next
   a_gap_empty :
   assert property (@(posedge clk) disable iff (!rst_n) gap_ready |=> !op_valid);
 
