@@ -57,11 +57,11 @@ module sbr_op_issue
   // cycles need 2, and the one-cycle pipeline runs at 1.
   localparam int IssueSpacing = 2;
 
-  // The side sources stop at the high-water mark. Past it the tracker can still add one entry for every op
-  // picked and not yet spawned (eight at one op per cycle, issue to spawn
-  // being seven cycles) and one for each forced background op picked while
-  // they return (two), which gives 6 + 8 + 2 = 16. The depth stays 16, the
-  // queued-spawn term of the header lag.
+  // The side sources stop at the high-water mark. Past it the tracker can
+  // still add one entry for every op picked and not yet spawned (eight at one
+  // op per cycle, issue to spawn being seven cycles) and one for each forced
+  // background op picked while they return (two), which gives 6 + 8 + 2 = 16.
+  // The depth stays 16, the queued-spawn term of the header lag.
   localparam int SpawnDepth = 16;
   localparam int HighWater = 6;
   localparam int BgShare = 4;
