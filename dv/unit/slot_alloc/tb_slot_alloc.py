@@ -27,6 +27,8 @@ from alloc_model import (  # noqa: E402
 QUARANTINE_CYCLES = 16
 # Group table read and write cycles, then stage A read, directory and decide cycles
 LATENCY = 5
+# Group table read and decide cycles
+TABLE_LATENCY = 2
 GEN_W = 8
 SEED = 0x51A7
 # Op issue leaves an issue slot empty for the drainer on every fourth slot
@@ -123,6 +125,7 @@ class Bench:
         # Cycles between issues unless a test asks for more
         self.spacing = int(os.environ.get("SBR_ALLOC_SPACING", "2"))
         self.gen_cycle = {}
+        self.table_pending = {}
 
     def new_model(self):
         self.model = AllocModel(self.p["slots"], self.p["groups"], self.p["max_window"],
@@ -143,6 +146,7 @@ class Bench:
             assert dut.init_done.value == 0
         self.pending.clear()
         self.gen_cycle.clear()
+        self.table_pending.clear()
         self.new_model()
         dut.rst_n.value = 1
         sweep = max(self.p["groups"] * self.p["max_window"], self.p["slots"])
@@ -208,6 +212,8 @@ class Bench:
         active = cfg_fields(self.model.active(group))
         self.dut.g2a_bits.value = word
         self.dut.g2a_valid.value = 1
+        live = entry.state != GS_FREE
+        self.table_pending[self.cycle + TABLE_LATENCY] = (op, entry.ptr, active if live else None)
         gens = list(self.model.gen)
         expect = self.model.apply(self.cycle, op)
         for slot, gen in enumerate(self.model.gen):
@@ -249,8 +255,24 @@ class Bench:
                         self.dut._log.error("op %s", item)
             raise
 
+    def compare_table(self):
+        """Active configuration of a live group as the group table passes it on."""
+        dut = self.dut
+        entry = self.table_pending.pop(self.cycle, None)
+        if entry is None:
+            return
+        op, ptr, active = entry
+        assert int(dut.table_valid.value) == 1, f"cycle {self.cycle}: group table output missing"
+        if active is None:
+            return
+        got = layout.unpack(layout.G2A, dut.table_bits.value.to_unsigned())
+        want = layout.unpack(layout.GROUP_CFG, layout.pack(layout.GROUP_CFG, active))
+        assert got["cfg1" if ptr else "cfg0"] == want, \
+            f"cycle {self.cycle} op {op}: group table configuration {got} want {want}"
+
     def compare_outputs(self):
         dut = self.dut
+        self.compare_table()
         entry = self.pending.pop(self.cycle, None)
         drain_idle = self.model.drain_idle.pop(self.cycle, None)
         if drain_idle is not None:
@@ -1379,6 +1401,36 @@ async def quiesce(bench):
     await bench.settle()
     bench.check_counts()
     await bench.check_status()
+
+
+@cocotb.test()
+async def cycle_header_behind_create(dut):
+    """The group table passes the row of a create to the header one cycle behind it,
+    so a header of the last epoch is stale (case C1, as far as the table goes)."""
+    bench = await cycle_start(dut)
+    group = 3
+    cfg = await bench.create(group, epoch=0x10, window_log2=1, quota=4)
+    assert (await bench.issue(hdr_op(group, 0, cfg.epoch))).alloc_new
+    await abort_group(bench, group, tag=1)
+    new_cfg = GroupCfg(epoch=0x11, children=4, window_log2=1, is_root=1)
+    exp = await bench.issue(cmd_op(group, CO_CREATE, new_cfg, 4, tag=1))
+    assert exp.rsp["status"] == ST_OK
+    exp = await bench.issue(hdr_op(group, 0, cfg.epoch), gap=1)
+    assert exp.drop == DROP["STALE_EPOCH"] and not exp.slot_valid
+    exp = await bench.issue(hdr_op(group, 0, new_cfg.epoch), gap=1)
+    assert exp.alloc_new
+    # A modify right behind the create writes the pending copy of that row
+    other = GroupCfg(epoch=0x12, children=2, window_log2=0, is_root=1)
+    exp = await bench.issue(cmd_op(5, CO_CREATE, cfg, 4, tag=2))
+    exp = await bench.issue(cmd_op(5, CO_MODIFY, other, tag=2), gap=1)
+    assert exp.rsp["status"] == ST_OK
+    await bench.walk_rows(5, WALK_CLEAR)
+    exp = await bench.issue(cmd_op(5, CO_FLIP, tag=2))
+    exp = await bench.issue(hdr_op(5, 0, other.epoch, child=1), gap=1)
+    assert exp.alloc_new
+    await abort_group(bench, group, tag=3)
+    await abort_group(bench, 5, tag=4)
+    await quiesce(bench)
 
 
 @cocotb.test()

@@ -29,7 +29,9 @@ module tb_slot_alloc
     output logic [         QUOTA_W-1:0] status_quota,
     output logic [                 1:0] status_state,
     output logic                        status_child_order,
-    output logic [                31:0] owned_count
+    output logic [                31:0] owned_count,
+    output logic                        table_valid,
+    output logic [    $bits(g2a_t)-1:0] table_bits
 );
 
   logic         [GROUP_W-1:0] grp_rd_group;
@@ -141,6 +143,10 @@ module tb_slot_alloc
       .status_rd_used (status_used),
       .status_rd_quota(status_quota)
   );
+
+  // Group table output, with the configuration rows as the table holds them
+  assign table_valid  = table_g2a_valid;
+  assign table_bits   = table_g2a;
 
   assign a2t_bits     = a2t;
   assign cmd_rsp_bits = cmd_rsp;
