@@ -811,9 +811,9 @@ module sbr_alloc_formal
   assign stage_terms[9] = !flight_entry_dir || (current_valid && row_loaded &&
       (u_alloc.u_lookup.dir_group[GroupBits-1:0] == current.group));
 
-  // Group state read by an op, still current in its directory cycle and, but
-  // for a command's own write, in its decide cycle
-  assign stage_terms[10] = (!u_alloc.u_lookup.dir_op ||
+  // Group state read by an op, still current in its directory and decide
+  // cycles but for a command's own write, made in its read cycle
+  assign stage_terms[10] = (!u_alloc.u_lookup.dir_op || (u_alloc.u_lookup.dir_op_q.kind == OK_CMD) ||
       (u_alloc.u_lookup.dir_state ==
        u_group_table.state_q[u_alloc.u_lookup.dir_group[GroupBits-1:0]])) &&
       (!u_alloc.dec_op || (u_alloc.op_q.kind == OK_CMD) ||
@@ -868,10 +868,11 @@ module sbr_alloc_formal
       (u_alloc.op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL}) && u_alloc.ref_gen_match_q) ||
       (slot_gen[ref_slot] == u_alloc.op_q.target.gen);
 
-  // Map RAM output of the op in its directory cycle
+  // Map row of the op in its directory cycle, with the write made in its
+  // read cycle
   assign stage_terms[18] =
       !(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
-      (u_alloc.u_lookup.map_rdata == u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr]);
+      (u_alloc.u_lookup.dir_row == u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr]);
 
   // A header that passed its group checks found the group ACTIVE or DRAINING
   assign stage_terms[19] = (!(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_HDR) &&
