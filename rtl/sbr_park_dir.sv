@@ -22,6 +22,7 @@ module sbr_park_dir
     input  logic                         dec_open_park,
     input  logic                         dec_replay,
     input  logic                         dec_release,
+    input  logic        [  SlotBits-1:0] dec_row_slot,
     input  logic        [  SlotBits-1:0] dec_slot,
     input  logic        [ GroupBits-1:0] dec_group,
     input  logic        [ ChildBits-1:0] dec_child,
@@ -341,9 +342,11 @@ module sbr_park_dir
 
   // A row read in the cycle of a write to it comes from the RAM as it was,
   // so the row written by the op one cycle ahead is taken from its register.
-  // A new chunk's row is written whole, which covers an allocation one cycle
-  // ahead. The drainer writes no row, and its read never meets a write to
-  // its chunk, which has no owner left.
+  // That op may also have given the chunk its slot after the read address
+  // was taken from the map. Its row is written whole, so the forward is
+  // matched against the chunk slot of the decide cycle (dec_row_slot) and
+  // covers both. The drainer writes no row, and its read never meets a write
+  // to its chunk, which has no owner left.
   logic                    rd_en;
   logic     [SlotBits-1:0] rd_addr;
   logic                    read_q;
@@ -352,6 +355,7 @@ module sbr_park_dir
   logic                    written_q;
   logic     [SlotBits-1:0] written_slot_q;
   dir_row_t                written_row_q;
+  logic     [SlotBits-1:0] row_slot;
   logic                    forward;
 
   assign rd_en   = op_read || drain_read;
@@ -394,7 +398,8 @@ module sbr_park_dir
     end
   end
 
-  assign forward = written_q && (written_slot_q == read_slot_q);
+  assign row_slot = row_reading ? read_slot_q : dec_row_slot;
+  assign forward = written_q && (written_slot_q == row_slot);
   assign row = forward ? written_row_q : ram_row;
 
   // ==========================================================================
@@ -470,9 +475,19 @@ module sbr_park_dir
   a_one_dir_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(op_read && drain_read));
 
+  // Every row that a decision or the drainer takes matches the RAM as it
+  // stands
+  logic row_taken;
+
+  assign row_taken = row_reading || dec_existing || dec_replay || dec_release;
+
   a_dir_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_q && shadow_written[read_slot_q] |-> row == shadow_row[read_slot_q]);
+      row_taken && shadow_written[row_slot] |-> row == shadow_row[row_slot]);
+
+  a_dir_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_taken |-> read_q && ((read_slot_q == row_slot) || forward));
 
   a_drain_row_unwritten :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -312,6 +312,12 @@ module sbr_slot_alloc
   // Parking directory
   // ==========================================================================
 
+  // Chunk slot whose directory row the decide cycle takes, from the
+  // forwarded map row
+  logic [SlotBits-1:0] dir_row_slot;
+
+  assign dir_row_slot = (op_q.kind != OK_HDR) ? ref_slot : copy_q ? row.copy1.slot : row.copy0.slot;
+
   sbr_park_dir #(
       .CFG(CFG)
   ) u_park_dir (
@@ -325,6 +331,7 @@ module sbr_slot_alloc
       .dec_open_park   (open_park),
       .dec_replay      (is_replay && ref_gen_match_q),
       .dec_release     (release_exec),
+      .dec_row_slot    (dir_row_slot),
       .dec_slot        (chunk_slot),
       .dec_group       (group_q[GroupBits-1:0]),
       .dec_child       (op_q.hdr.child[ChildBits-1:0]),

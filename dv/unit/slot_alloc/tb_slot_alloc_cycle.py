@@ -162,7 +162,7 @@ async def c8_open_parks_back_to_back(dut):
     await bench.issue(base.cmd_op(group, CO_QUOTA, quota=slots))
     for _ in range(4):
         await bench.tick()
-    opened = [await bench.now(base.hdr_op(group, seq, cfg.epoch, child=2)) for seq in range(4)]
+    opened = [await bench.now(base.hdr_op(group, seq, cfg.epoch, child=2)) for seq in range(4, 8)]
     taken = set()
     for exp in opened:
         assert exp.drop == 0 and exp.verdict == CV_OPEN_PARK, f"open-park {exp}"
