@@ -14,7 +14,7 @@ import layout  # noqa: E402
 import tb_slot_alloc as base  # noqa: E402
 from alloc_model import (  # noqa: E402
     CO_ABORT, CO_FREE, CO_QUOTA, CV_FOLD, CV_OPEN_PARK, CV_PARK, CV_REPLAY, GS_ABORTING,
-    OK_WALK, WALK_ABORT, WALK_CLEAR)
+    OK_RELEASE, OK_WALK, WALK_ABORT, WALK_CLEAR)
 
 # Op issue gives a waiting background op or gap one issue slot in four
 BG_SHARE = 4
@@ -259,34 +259,46 @@ async def c9_abort_drains_under_full_traffic(dut):
     issue.background.extend(walks)
     start_cycle = bench.cycle
     bound = 14 * max_window + 44 + 4 * parked + 10 * chunks
-    done = None
+    idle = None
+    drains = []
     chunk_of = {slot: seq for slot, _, seq in bench.model.owned_chunks(group)}
-    while done is None:
+    # The abort is done when its last walk has decided and the group is idle
+    while idle is None or issue.background or issue.spawn or \
+            (issue.next_op is not None and issue.next_op[1] == "background"):
         assert bench.cycle - start_cycle <= bound, \
             f"abort not done {bench.cycle - start_cycle} cycles after it was issued"
         await issue.cycle()
         # Walks that find a slot come back from the tracker as releases
-        for cycle, op, exp, _ in list(issue.results):
+        for cycle, op, exp, _ in issue.results:
             if cycle + base.LATENCY == bench.cycle and op["kind"] == OK_WALK and exp.slot_valid:
                 release = base.release_op(group, chunk_of[exp.slot], exp.slot, exp.gen)
                 issue.spawn.append((bench.cycle + SPAWN_DELAY, release))
         if int(dut.idle_valid.value) and int(dut.idle_group.value) == group:
-            done = bench.cycle
+            idle = bench.cycle
+        if bench.model.drained > len(drains):
+            drains.append(bench.cycle)
         assert bench.model.groups[group].state == GS_ABORTING
-    elapsed = done - start_cycle
-    dut._log.info("abort with %d parked entries in %d chunks: %d cycles, bound %d, %d gaps",
-                  parked, chunks, elapsed, bound, issue.granted)
+    elapsed = bench.cycle - start_cycle
+    dut._log.info("abort with %d parked entries in %d chunks: %d cycles, idle after %d, "
+                  "bound %d, %d gaps", parked, chunks, elapsed, idle - start_cycle, bound,
+                  issue.granted)
+    releases = [cycle - start_cycle for cycle, op, *_ in issue.results if op["kind"] == OK_RELEASE]
+    dut._log.info("chunk releases issued at %s, parked entries released at %s", releases,
+                  [cycle - start_cycle for cycle in drains])
     assert bench.model.drained == parked
     assert issue.granted > 0, "the drainer never asked for a gap"
-    assert not issue.background, "walks left behind"
 
     # Every header of the other group was taken
     headers = [exp for _, op, exp, source in issue.results if source == "header"]
     assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers), \
         "a header of the other group was dropped"
-    assert len(issue.results) + issue.granted >= elapsed, "an issue slot was left empty"
+    busy = [cycle for cycle, _, _, source in issue.results if source == "header"]
+    assert len(issue.results) + issue.granted >= busy[-1] - start_cycle, \
+        "an issue slot was left empty while headers waited"
 
     # Clear, free, and hand back the other group's slots
+    issue.header = None
+    await issue.cycle()
     await bench.settle()
     await bench.walk_rows(group, WALK_CLEAR)
     await bench.issue(base.cmd_op(group, CO_FREE, tag=9))
