@@ -27,10 +27,10 @@ module sbr_alloc_formal
   localparam int SweepLen = (MapRows > CFG.SLOTS) ? MapRows : CFG.SLOTS;
   localparam int Children = CFG.MAX_CHILDREN;
   localparam int CursorW = $clog2(Children + 1);
-  localparam int Stages = QUARANTINE_CYCLES - 1;
+  localparam int Stages = QUARANTINE_CYCLES - 2;
   localparam int HeadDepth = 4;
   localparam int DirPlaces = CFG.SLOTS * Children;
-  localparam int Places = CFG.SLOTS + 1 + HeadDepth + Stages + 1 + DirPlaces + Children + 1 + 2 +
+  localparam int Places = CFG.SLOTS + 3 + HeadDepth + Stages + 1 + DirPlaces + Children + 1 + 2 +
       CFG.SLOTS + 1 + 2;
   localparam int CountW = SlotBits + 2;
 
@@ -294,7 +294,8 @@ module sbr_alloc_formal
       usage_swept[g] = init_done || (32'(u_alloc.sweep_index) > g);
     end
     for (int i = 0; i < CFG.SLOTS; i++) begin
-      list_entry[i] = u_alloc.u_pool.u_free_list.u_ram.mem[i];
+      list_entry[i] = (i % 2 == 0) ? u_alloc.u_pool.u_free_list.g_bank[0].u_ram.mem[i/2] :
+          u_alloc.u_pool.u_free_list.g_bank[1].u_ram.mem[i/2];
       list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_pool.u_free_list.rd_ptr)) <
           32'(u_alloc.u_pool.u_free_list.stored);
     end
@@ -557,9 +558,13 @@ module sbr_alloc_formal
         places[i] = list_live[i] && (32'(list_entry[i]) == s);
       end
       base = CFG.SLOTS;
-      places[base] = u_alloc.u_pool.u_free_list.fetch_q &&
-          (32'(u_alloc.u_pool.u_free_list.rd_data) == s);
-      base = base + 1;
+      places[base] = (u_alloc.u_pool.u_free_list.fetch_q != '0) &&
+          (32'(u_alloc.u_pool.u_free_list.fetched[0]) == s);
+      places[base+1] = (u_alloc.u_pool.u_free_list.fetch_q == 2'd2) &&
+          (32'(u_alloc.u_pool.u_free_list.fetched[1]) == s);
+      places[base+2] = u_alloc.u_pool.u_free_list.bypass_q &&
+          (32'(u_alloc.u_pool.u_free_list.bypass_slot_q) == s);
+      base = base + 3;
       for (int h = 0; h < HeadDepth; h++) begin
         places[base+h] = (h < 32'(u_alloc.u_pool.u_free_list.head_count)) &&
             (32'(u_alloc.u_pool.u_free_list.heads[h]) == s);
@@ -607,43 +612,36 @@ module sbr_alloc_formal
   // Free list and drain FIFO bookkeeping
   logic list_counts;
   logic fifo_counts;
+  int   head_places;
+  int   all_places;
+
+  assign head_places = 32'(u_alloc.u_pool.u_free_list.head_count) +
+      32'(u_alloc.u_pool.u_free_list.fetch_q);
+  assign all_places = head_places + 32'(u_alloc.u_pool.u_free_list.bypass_q);
 
   assign list_counts =
       (32'(u_alloc.u_pool.u_free_list.stored) <= CFG.SLOTS) &&
       (SlotBits'(u_alloc.u_pool.u_free_list.wr_ptr - u_alloc.u_pool.u_free_list.rd_ptr) ==
        SlotBits'(u_alloc.u_pool.u_free_list.stored)) &&
       (32'(u_alloc.u_pool.u_free_list.free_count) == 32'(u_alloc.u_pool.u_free_list.stored) +
-       32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q)) &&
-      (32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q) <=
-       HeadDepth) &&
+       head_places) &&
+      (all_places <= HeadDepth) &&
       (32'(u_alloc.u_pool.u_free_list.available) ==
-       32'(u_alloc.u_pool.u_free_list.free_count) + 32'(hold_count));
+       32'(u_alloc.u_pool.u_free_list.free_count) + 32'(u_alloc.u_pool.u_free_list.bypass_q) +
+       32'(hold_count));
 
   // Heads of the free list. A slot stored in the RAM keeps all four head
-  // places filled or fetching except in the cycle after a pop, and pops
-  // come two cycles apart, so a double pop always leaves two heads.
-  logic list_pop_q;
+  // places filled, fetching or bypassing, so a double pop in any cycle
+  // leaves two heads.
   logic list_heads;
   logic heads_ready;
-  int   head_places;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_pop_q <= 1'b0;
-    end else begin
-      list_pop_q <= u_alloc.u_pool.u_free_list.pop;
-    end
-  end
-
-  assign head_places = 32'(u_alloc.u_pool.u_free_list.head_count) + 32'(u_alloc.u_pool.u_free_list.fetch_q);
-
-  assign list_heads = !(u_alloc.u_pool.u_free_list.pop && list_pop_q) &&
-      (!u_alloc.u_pool.u_free_list.pop || u_alloc.u_pool.u_free_list.head_valid) &&
+  assign list_heads = (!u_alloc.u_pool.u_free_list.pop || u_alloc.u_pool.u_free_list.head_valid) &&
       (!u_alloc.u_pool.u_free_list.pop_second ||
        (u_alloc.u_pool.u_free_list.pop && u_alloc.u_pool.u_free_list.second_valid)) &&
-      (!u_alloc.u_pool.u_free_list.fetch_q || (32'(u_alloc.u_pool.u_free_list.head_count) >= 2)) &&
-      ((u_alloc.u_pool.u_free_list.stored == '0) || (head_places >= 3)) &&
-      ((u_alloc.u_pool.u_free_list.stored == '0) || list_pop_q || (head_places == HeadDepth));
+      ((u_alloc.u_pool.u_free_list.fetch_q == '0) ||
+       (32'(u_alloc.u_pool.u_free_list.head_count) >= 2)) &&
+      ((u_alloc.u_pool.u_free_list.stored == '0) || (all_places == HeadDepth));
 
   assign heads_ready = 32'(u_alloc.u_pool.u_free_list.head_count) >=
       ((32'(u_alloc.u_pool.u_free_list.free_count) < 2) ? 32'(u_alloc.u_pool.u_free_list.free_count) : 2);
@@ -761,7 +759,9 @@ module sbr_alloc_formal
       !(u_alloc.u_lookup.dir_op && u_alloc.u_lookup.dir_drain) &&
       !(u_alloc.dec_op && u_alloc.dec_drain) &&
       !(u_alloc.u_lookup.map_wb_valid && u_alloc.dec_op) &&
-      !(u_alloc.u_park_dir.row_reading && (u_alloc.dec_op || !current_valid || row_loaded)) &&
+      !(u_alloc.u_park_dir.row_reading && (!current_valid || row_loaded)) &&
+      !(u_alloc.u_park_dir.row_reading && u_alloc.dec_op &&
+        (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) &&
       (32'(u_alloc.sweep_index) <= SweepLen) &&
       (init_done == (32'(u_alloc.sweep_index) == SweepLen)) &&
       (init_done || ((owner_valid == '0) && (held_valid == '0) &&
