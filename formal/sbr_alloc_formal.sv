@@ -774,6 +774,11 @@ module sbr_alloc_formal
   assign dir_ref = u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0];
 
   logic [19:0] stage_terms;
+  dir_row_t    dir_row_used;
+
+  // Directory row that the decide cycle takes, from the RAM or the forward
+  assign dir_row_used = u_alloc.u_park_dir.forward ? u_alloc.u_park_dir.written_row_q :
+      u_alloc.u_park_dir.ram_row;
 
   // Map row, directory row and used count of the op in its decide cycle
   assign stage_terms[0] =
@@ -782,7 +787,7 @@ module sbr_alloc_formal
        (u_alloc.row.copy1 == map_copy[2*u_alloc.u_lookup.map_addr_q+1]));
   assign stage_terms[1] =
       !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) ||
-      (u_alloc.u_park_dir.row == dir_mem[decide_dir_slot]);
+      (dir_row_used == dir_mem[decide_dir_slot]);
   assign stage_terms[2] =
       !((u_alloc.dec_op &&
          (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_CMD, OK_WALK, OK_PREL})) ||
@@ -790,7 +795,7 @@ module sbr_alloc_formal
 
   // The drainer's row as it is read
   assign stage_terms[3] = !u_alloc.u_park_dir.row_reading ||
-      (u_alloc.u_park_dir.row == dir_mem[current.slot]);
+      (u_alloc.u_park_dir.ram_row == dir_mem[current.slot]);
 
   // Replays and parking releases in flight
   assign stage_terms[4] = !(u_alloc.u_lookup.dir_op &&

@@ -80,103 +80,144 @@ module sbr_park_dir
   // Decide cycle: verdict on the row read in the directory cycle
   // ==========================================================================
 
-  dir_row_t                 row;
-  dir_row_t                 row_next;
-  logic     [ChildBits-1:0] child;
-  logic     [  CursorW-1:0] child_wide;
-  logic     [  CursorW-1:0] child_next;
-  logic     [  CursorW-1:0] cursor_next;
-  logic     [  ParkedW-1:0] parked_wide;
-  logic                     row_live;
-  logic                     mismatch;
-  logic                     duplicate;
-  logic                     fold;
-  logic                     park;
-  logic                     replay_ok;
-  logic                     dir_write;
+  // Whether the row comes from the RAM or from the write of the op one cycle
+  // ahead is known late, so the verdict and the write-back are worked out
+  // for both and selected at the end.
+  typedef struct packed {
+    dir_row_t            next;
+    logic [SlotBits-1:0] replay_slot;
+    co_verdict_e         verdict;
+    drop_e               drop;
+    logic                overwrite;
+    logic                complete;
+    logic                replay_next;
+    logic                park;
+    logic                write;
+    logic                drains;
+  } dir_result_t;
+
+  dir_row_t                    ram_row;
+  dir_row_t                    written_row_q;
+  logic                        forward;
+  dir_row_t                    candidate_row [2];
+  dir_result_t                 candidate     [2];
+  dir_result_t                 result;
+  logic        [ChildBits-1:0] child;
+  logic        [  CursorW-1:0] child_wide;
+  logic        [  CursorW-1:0] child_next;
 
   assign child = dec_child;
   assign child_wide = CursorW'(child);
   assign child_next = child_wide + 1'b1;
-  assign cursor_next = row.cursor + 1'b1;
-  assign parked_wide = ParkedW'(row.parked);
 
-  assign row_live = row.ordered && (row.cursor < row.count);
-  assign mismatch = (row.opcode != dec_opcode) || (row.dtype != dec_dtype) ||
-      (row.length != dec_length);
-  assign duplicate = (child_wide < row.cursor) || row.parked[child];
+  assign candidate_row[0] = ram_row;
+  assign candidate_row[1] = written_row_q;
 
-  always_comb begin
-    verdict          = CV_NONE;
-    verdict_drop     = DROP_NONE;
-    fold_overwrite   = 1'b0;
-    fold_complete    = 1'b0;
-    fold_replay_next = 1'b0;
-    fold             = 1'b0;
-    park             = 1'b0;
-    replay_ok        = 1'b0;
-    if (dec_existing && row_live && (row.seq == dec_seq)) begin
-      if (mismatch) begin
-        verdict      = CV_DROP;
-        verdict_drop = DROP_MISMATCH;
-      end else if (duplicate) begin
-        verdict      = CV_DROP;
-        verdict_drop = DROP_DUPLICATE;
-      end else if (child_wide == row.cursor) begin
-        verdict          = CV_FOLD;
-        fold             = 1'b1;
-        fold_overwrite   = (child == '0);
-        fold_complete    = (child_next == row.count);
-        fold_replay_next = parked_wide[child_next];
-      end else if (park_room) begin
-        verdict = CV_PARK;
-        park    = 1'b1;
-      end else begin
-        verdict      = CV_DROP;
-        verdict_drop = DROP_NO_SLOT;
+  for (genvar c = 0; c < 2; c++) begin : g_candidate
+    dir_row_t                  row;
+    dir_result_t               out;
+    logic        [CursorW-1:0] cursor_next;
+    logic        [ParkedW-1:0] parked_wide;
+    logic                      row_live;
+    logic                      mismatch;
+    logic                      duplicate;
+    logic                      fold;
+    logic                      replay_ok;
+
+    assign row = candidate_row[c];
+    assign cursor_next = row.cursor + 1'b1;
+    assign parked_wide = ParkedW'(row.parked);
+
+    assign row_live = row.ordered && (row.cursor < row.count);
+    assign mismatch = (row.opcode != dec_opcode) || (row.dtype != dec_dtype) ||
+        (row.length != dec_length);
+    assign duplicate = (child_wide < row.cursor) || row.parked[child];
+
+    always_comb begin
+      out             = '0;
+      out.verdict     = CV_NONE;
+      out.drop        = DROP_NONE;
+      out.replay_slot = row.park_slot[row.cursor[ChildBits-1:0]];
+      out.drains      = dec_release && row.ordered && (row.parked != '0);
+      fold            = 1'b0;
+      replay_ok       = 1'b0;
+      if (dec_existing && row_live && (row.seq == dec_seq)) begin
+        if (mismatch) begin
+          out.verdict = CV_DROP;
+          out.drop    = DROP_MISMATCH;
+        end else if (duplicate) begin
+          out.verdict = CV_DROP;
+          out.drop    = DROP_DUPLICATE;
+        end else if (child_wide == row.cursor) begin
+          out.verdict     = CV_FOLD;
+          fold            = 1'b1;
+          out.overwrite   = (child == '0);
+          out.complete    = (child_next == row.count);
+          out.replay_next = parked_wide[child_next];
+        end else if (park_room) begin
+          out.verdict = CV_PARK;
+          out.park    = 1'b1;
+        end else begin
+          out.verdict = CV_DROP;
+          out.drop    = DROP_NO_SLOT;
+        end
+      end else if (dec_replay) begin
+        if (row_live && row.parked[row.cursor[ChildBits-1:0]]) begin
+          out.verdict     = CV_REPLAY;
+          replay_ok       = 1'b1;
+          out.complete    = (cursor_next == row.count);
+          out.replay_next = parked_wide[cursor_next];
+        end else begin
+          out.verdict = CV_DROP;
+        end
       end
-    end else if (dec_replay) begin
-      if (row_live && row.parked[row.cursor[ChildBits-1:0]]) begin
-        verdict          = CV_REPLAY;
-        replay_ok        = 1'b1;
-        fold_complete    = (cursor_next == row.count);
-        fold_replay_next = parked_wide[cursor_next];
-      end else begin
-        verdict = CV_DROP;
+
+      // Row write-back, whole for a new chunk
+      out.next = row;
+      if (dec_alloc) begin
+        out.next.ordered       = dec_ordered;
+        out.next.cursor        = (dec_ordered && (child == '0)) ? CursorW'(1) : '0;
+        out.next.count         = CursorW'(dec_children);
+        out.next.opcode        = dec_opcode;
+        out.next.dtype         = dec_dtype;
+        out.next.length        = dec_length;
+        out.next.seq           = dec_seq;
+        out.next.parked        = '0;
+        out.next.park_slot     = {Children{park_head}};
+        out.next.parked[child] = dec_open_park;
+      end else if (fold) begin
+        out.next.cursor = child_next;
+      end else if (out.park) begin
+        out.next.parked[child]    = 1'b1;
+        out.next.park_slot[child] = park_head;
+      end else if (replay_ok) begin
+        out.next.parked[row.cursor[ChildBits-1:0]] = 1'b0;
+        out.next.cursor = cursor_next;
       end
+      out.write = dec_alloc || fold || out.park || replay_ok;
     end
+
+    assign candidate[c] = out;
   end
 
-  assign park_take      = park;
-  assign replay_slot    = row.park_slot[row.cursor[ChildBits-1:0]];
-  assign release_drains = dec_release && row.ordered && (row.parked != '0);
+  assign result           = forward ? candidate[1] : candidate[0];
 
-  // Row write-back, whole for a new chunk
-  always_comb begin
-    row_next = row;
-    if (dec_alloc) begin
-      row_next.ordered       = dec_ordered;
-      row_next.cursor        = (dec_ordered && (child == '0)) ? CursorW'(1) : '0;
-      row_next.count         = CursorW'(dec_children);
-      row_next.opcode        = dec_opcode;
-      row_next.dtype         = dec_dtype;
-      row_next.length        = dec_length;
-      row_next.seq           = dec_seq;
-      row_next.parked        = '0;
-      row_next.park_slot     = {Children{park_head}};
-      row_next.parked[child] = dec_open_park;
-    end else if (fold) begin
-      row_next.cursor = child_next;
-    end else if (park) begin
-      row_next.parked[child]    = 1'b1;
-      row_next.park_slot[child] = park_head;
-    end else if (replay_ok) begin
-      row_next.parked[row.cursor[ChildBits-1:0]] = 1'b0;
-      row_next.cursor = cursor_next;
-    end
-  end
+  assign verdict          = result.verdict;
+  assign verdict_drop     = result.drop;
+  assign fold_overwrite   = result.overwrite;
+  assign fold_complete    = result.complete;
+  assign fold_replay_next = result.replay_next;
+  assign park_take        = result.park;
+  assign replay_slot      = result.replay_slot;
+  assign release_drains   = result.drains;
 
-  assign dir_write = dec_alloc || fold || park || replay_ok;
+  dir_row_t row_next;
+  logic     dir_write;
+  logic     park;
+
+  assign row_next  = result.next;
+  assign dir_write = result.write;
+  assign park      = result.park;
 
   // ==========================================================================
   // Drain FIFO
@@ -260,8 +301,8 @@ module sbr_park_dir
       row_reading <= drain_read;
       if (row_reading) begin
         row_loaded <= 1'b1;
-        left       <= row.parked;
-        left_count <= CursorW'($countones(row.parked));
+        left       <= ram_row.parked;
+        left_count <= CursorW'($countones(ram_row.parked));
       end
       if (step && drain_entry) begin
         left[pick] <= 1'b0;
@@ -280,7 +321,7 @@ module sbr_park_dir
 
   always_ff @(posedge clk) begin
     if (row_reading) begin
-      left_slot <= row.park_slot;
+      left_slot <= ram_row.park_slot;
     end
   end
 
@@ -346,17 +387,14 @@ module sbr_park_dir
   // was taken from the map. Its row is written whole, so the forward is
   // matched against the chunk slot of the decide cycle (dec_row_slot) and
   // covers both. The drainer writes no row, and its read never meets a write
-  // to its chunk, which has no owner left.
-  logic                    rd_en;
-  logic     [SlotBits-1:0] rd_addr;
-  logic                    read_q;
-  logic     [SlotBits-1:0] read_slot_q;
-  dir_row_t                ram_row;
-  logic                    written_q;
-  logic     [SlotBits-1:0] written_slot_q;
-  dir_row_t                written_row_q;
-  logic     [SlotBits-1:0] row_slot;
-  logic                    forward;
+  // to its chunk, which has no owner left, so it takes the RAM row.
+  logic                rd_en;
+  logic [SlotBits-1:0] rd_addr;
+  logic                read_q;
+  logic [SlotBits-1:0] read_slot_q;
+  logic                written_q;
+  logic [SlotBits-1:0] written_slot_q;
+  logic [SlotBits-1:0] row_slot;
 
   assign rd_en   = op_read || drain_read;
   assign rd_addr = op_read ? op_read_slot : current.slot;
@@ -399,8 +437,7 @@ module sbr_park_dir
   end
 
   assign row_slot = row_reading ? read_slot_q : dec_row_slot;
-  assign forward = written_q && (written_slot_q == row_slot);
-  assign row = forward ? written_row_q : ram_row;
+  assign forward  = written_q && (written_slot_q == row_slot);
 
   // ==========================================================================
   // Assertions
@@ -477,13 +514,19 @@ module sbr_park_dir
 
   // Every row that a decision or the drainer takes matches the RAM as it
   // stands
-  logic row_taken;
+  dir_row_t row;
+  logic     row_taken;
+
+  assign row = forward ? written_row_q : ram_row;
 
   assign row_taken = row_reading || dec_existing || dec_replay || dec_release;
 
   a_dir_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_taken && shadow_written[row_slot] |-> row == shadow_row[row_slot]);
+
+  a_drain_row_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) row_reading |-> !forward);
 
   a_dir_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
