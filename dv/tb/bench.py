@@ -155,6 +155,41 @@ class IngressAgent(uvm_component):
                     self.idle.set()
 
 
+class LagMonitor:
+    """Pairs every header beat taken on s_axis with the next header decision.
+
+    Every header must pass the static checks, so that each one is issued as an op
+    and decided, in arrival order.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.beats = []
+        self.decisions = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        inside = False
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            # a beat seen here is taken at the next edge; a decision seen here
+            # was registered at the edge before
+            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                if not inside:
+                    self.beats.append(cycle_now() + 1)
+                inside = not int(dut.s_axis_tlast.value)
+            if int(dut.dec_valid.value):
+                self.decisions.append(cycle_now())
+
+    def lags(self, first, last):
+        if len(self.decisions) < last:
+            raise TestFailure(f"{last - len(self.decisions)} header beats never decided")
+        return [self.decisions[k] - self.beats[k] for k in range(first, last)]
+
+
 # ----------------------------------------------------------------------------
 # Egress agent
 # ----------------------------------------------------------------------------

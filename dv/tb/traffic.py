@@ -13,7 +13,7 @@ from pyuvm import uvm_subscriber
 from sbr_model import arith
 from sbr_model.packet import Header, Ingress, max_payload
 
-from .bench import PERIOD_NS, TestFailure
+from .bench import PERIOD_NS, LagMonitor, TestFailure
 
 
 # ----------------------------------------------------------------------------
@@ -356,6 +356,13 @@ class Crowd:
         for group in self.groups:
             await self.test.create(group, children=1, window_log2=self.window_log2,
                                    quota=2 << self.window_log2)
+        self.lag = LagMonitor(self.test.dut)
+
+    def report_waits(self):
+        """Header lags since the crowd was created; above 8 cycles a header waited."""
+        lags = self.lag.lags(0, len(self.lag.beats))
+        self.test.report("worst header lag (cycles)", max(lags))
+        self.test.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
 
     def send(self, count):
         row = self.test.config.beat_bytes

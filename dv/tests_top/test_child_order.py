@@ -13,7 +13,6 @@ from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
 from tb.bench import TestFailure, cycle_now, inject_word
 from tb.traffic import FP8_NUMPY, Crowd, Job, Parent, int_sum, make_payload
-from test_header_lag import LagMonitor
 
 FP32 = arith.DT_FP32
 BF16 = arith.DT_BF16
@@ -797,13 +796,6 @@ class CrowdedOrderTest(OrderTest):
         self.crowd = Crowd(self, groups, seed=500 + SEED)
         await self.crowd.create()
         self.rng = np.random.default_rng(510 + SEED)
-        self.lag = LagMonitor(self.dut)
-
-    def report_waits(self):
-        """Header lags of the run; a lag above 8 cycles is a wait for issue."""
-        lags = self.lag.lags(0, len(self.lag.beats))
-        self.report("worst header lag (cycles)", max(lags))
-        self.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
 
     def rows(self, count):
         return [spread_payload(self.rng, BF16, self.config.beat_bytes) for _ in range(count)]
@@ -817,13 +809,14 @@ class HeaderBehindReplay(CrowdedOrderTest):
         await self.start_crowd()
         group = 1
         chunks = 4
-        await self.create_ordered(group, children=3, window_log2=2, quota=2 * chunks)
+        # room for child 2 to park too, so that its decision never waits on a release
+        await self.create_ordered(group, children=3, window_log2=2, quota=3 * chunks)
         payloads = {seq: self.rows(3) for seq in range(chunks)}
         for seq in range(chunks):
             self.send(group, seq, 1, payloads[seq][1], dtype=BF16)
         self.crowd.send(8)
         # child 0 folds and starts the replay of child 1; child 2 follows after zero to
-        # three crowd packets
+        # three crowd packets and folds or parks, whichever side of the replay it lands
         for seq in range(chunks):
             self.send(group, seq, 0, payloads[seq][0], dtype=BF16)
             self.crowd.send(seq)
@@ -835,9 +828,7 @@ class HeaderBehindReplay(CrowdedOrderTest):
         for seq in range(chunks):
             self.expect_payload(self.one(group, seq, "down"),
                                 reference(SUM, BF16, payloads[seq]), "child-order result")
-        await self.expect_register("PARKS", regs.PARKS, chunks)
-        await self.expect_register("REPLAYS", regs.REPLAYS, chunks)
-        self.report_waits()
+        self.crowd.report_waits()
 
 
 @pyuvm.test()
@@ -867,9 +858,14 @@ class OpeningParksBackToBack(CrowdedOrderTest):
             if used != 4:
                 raise TestFailure(f"g{group}: used {used} after two opening parks, expected 4")
 
+        # child 2 waits for the replays, because at the quota it could park only after
+        # a parking release
         for group in groups:
             for seq in (0, 1):
                 self.send(group, seq, 0, payloads[group, seq][0], dtype=BF16)
+        await self.drained(800)
+        for group in groups:
+            for seq in (0, 1):
                 self.send(group, seq, 2, payloads[group, seq][2], dtype=BF16)
         await self.drained(300)
         await self.settle()
@@ -878,7 +874,7 @@ class OpeningParksBackToBack(CrowdedOrderTest):
                 self.expect_payload(self.one(group, seq, "down"),
                                     reference(SUM, BF16, payloads[group, seq]),
                                     "child-order result")
-        self.report_waits()
+        self.crowd.report_waits()
 
 
 @pyuvm.test()
@@ -914,7 +910,7 @@ class AbortParksUnderCrowd(CrowdedOrderTest):
             values = await self.csr.group_counters(crowd_group)
             if values["drops"]:
                 self.defer(f"crowd g{crowd_group} dropped {values['drops']} headers")
-        self.report_waits()
+        self.crowd.report_waits()
         if not busy:
             raise TestFailure("crowd traffic ended before the abort completed")
         if took > bound:

@@ -12,7 +12,6 @@ from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
 from tb.bench import TestFailure, cycle_now
 from tb.traffic import Crowd, Job, make_payload
-from test_header_lag import LagMonitor
 
 P = b"\x80\x3f" * 64
 
@@ -456,13 +455,6 @@ class MeetingTest(SbrTest):
         self.crowd = Crowd(self, groups, seed=300 + SEED)
         await self.crowd.create()
         self.rng = np.random.default_rng(400 + SEED)
-        self.lag = LagMonitor(self.dut)
-
-    def report_waits(self):
-        """Header lags of the run; a lag above 8 cycles is a wait for issue."""
-        lags = self.lag.lags(0, len(self.lag.beats))
-        self.report("worst header lag (cycles)", max(lags))
-        self.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
 
     def row(self):
         return make_payload(self.rng, arith.DT_BF16, self.config.beat_bytes)
@@ -532,7 +524,7 @@ class HeaderBehindCreate(MeetingTest):
             self.expect_results(group, attempt + 1)
             await self.command(regs.CMD_ABORT, group)
             epoch = fresh
-        self.report_waits()
+        self.crowd.report_waits()
 
 
 @pyuvm.test()
@@ -572,7 +564,7 @@ class AllocationsBackToBack(MeetingTest):
                 raise TestFailure(f"abort of g{group} with lead {lead} failed")
             await self.drained(100)
             await self.expect_used(group, 0, f"after the abort with lead {lead}")
-        self.report_waits()
+        self.crowd.report_waits()
 
 
 @pyuvm.test()
@@ -600,7 +592,7 @@ class RetransmitBackToBack(MeetingTest):
             self.send(group, seq, 1, self.row())
         await self.drained(300)
         self.expect_results(group, 4)
-        self.report_waits()
+        self.crowd.report_waits()
 
 
 @pyuvm.test()

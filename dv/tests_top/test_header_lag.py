@@ -2,14 +2,12 @@
 # test_header_lag.py : header decision lag under one-row packet bursts
 # ============================================================================
 
-import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import FallingEdge
 
 from sbr_model import arith, regs
 from tb.base import SbrTest
-from tb.bench import TestFailure, cycle_now
+from tb.bench import LagMonitor, TestFailure
 from tb.traffic import make_payload
 
 # Stated lag bound and one-row packet rate
@@ -20,41 +18,6 @@ OP_CYCLES = 1
 GROUPS = 16
 CHILDREN = 4
 WINDOW_LOG2 = 2
-
-
-class LagMonitor:
-    """Pairs every header beat taken on s_axis with the next header decision.
-
-    Every header in this test passes the static checks, so each one is issued
-    as an op and decided, in arrival order.
-    """
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.beats = []
-        self.decisions = []
-        self.task = cocotb.start_soon(self._watch())
-
-    async def _watch(self):
-        dut = self.dut
-        inside = False
-        while True:
-            await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value):
-                continue
-            # a beat seen here is taken at the next edge; a decision seen here
-            # was registered at the edge before
-            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                if not inside:
-                    self.beats.append(cycle_now() + 1)
-                inside = not int(dut.s_axis_tlast.value)
-            if int(dut.dec_valid.value):
-                self.decisions.append(cycle_now())
-
-    def lags(self, first, last):
-        if len(self.decisions) < last:
-            raise TestFailure(f"{last - len(self.decisions)} header beats never decided")
-        return [self.decisions[k] - self.beats[k] for k in range(first, last)]
 
 
 class HeaderLag(SbrTest):

@@ -4,12 +4,13 @@
 
 import os
 
+import numpy as np
 import pyuvm
 
 from sbr_model import arith, regs
 from tb.base import SbrTest
-from tb.bench import TestFailure, cycle_now
-from tb.traffic import ChunkLatency, Job, OrderedJob, order_matters
+from tb.bench import LagMonitor, TestFailure, cycle_now
+from tb.traffic import ChunkLatency, Job, OrderedJob, make_payload, order_matters
 
 ACCEPT_TARGET = 0.97
 LATENCY_TARGET = 48
@@ -151,6 +152,57 @@ class IsolatedLatency(Traffic):
         # The target is set at the default width; at 512 bits the figure is only reported.
         if self.config.stream_bits == 1024 and worst > LATENCY_TARGET:
             raise TestFailure(f"isolated latency {worst} cycles above {LATENCY_TARGET}")
+
+
+@pyuvm.test()
+class LastChildrenBurst(Traffic):
+    """DR-3 with receipts: the last children of 64 groups back to back in every round.
+
+    From the second round on, each last child's header completes its chunk and is the
+    last receipt of the chunk one window back, so it brings an ack, a release and, later,
+    the sent op of its own chunk.
+    """
+
+    timeout_cycles = 300_000
+    rounds = 4
+
+    async def body(self):
+        cfg = self.config
+        groups = min(64, cfg.groups)
+        children = min(16, cfg.max_children)
+        last = children - 1
+        rng = np.random.default_rng(820)
+        for group in range(groups):
+            await self.create(group, children=children, window_log2=0, quota=2)
+        monitor = LagMonitor(self.dut)
+        lags = []
+        for seq in range(self.rounds):
+            for child in range(last):
+                for group in range(groups):
+                    self.send(group, seq, child, make_payload(rng, arith.DT_BF16, 1024))
+            await self.drained(200)
+            first = len(monitor.beats)
+            for group in range(groups):
+                self.send(group, seq, last, make_payload(rng, arith.DT_BF16, 1024))
+            await self.drained(400)
+            await self.settle()
+            lags += monitor.lags(first, first + groups)
+        self.report("burst worst header lag (cycles)", max(lags))
+        self.report("burst mean header lag (cycles)", round(sum(lags) / len(lags), 1))
+        worst = self.check_latency("last-children burst")
+        problems = []
+        results = len(self.seen(kind="down"))
+        if results != groups * self.rounds:
+            problems.append(f"{results} results for {groups * self.rounds} chunks")
+        late = [(latency, group, seq) for latency, group, seq in self.env.scoreboard.latencies
+                if latency > LATENCY_TARGET]
+        self.report("chunks later than the target", len(late))
+        # The target is set at the default width; at 512 bits the figure is only reported.
+        if late and self.config.stream_bits == 1024:
+            problems.append(f"{len(late)} chunks later than {LATENCY_TARGET} cycles, worst "
+                            f"{worst} (g{max(late)[1]} s{max(late)[2]})")
+        if problems:
+            raise TestFailure("; ".join(problems))
 
 
 @pyuvm.test()
