@@ -125,6 +125,8 @@ SPLITS = [
     ("test_traffic",     ["ChildOrderRate"]),
     ("test_traffic",     ["ReverseOrderRate"]),
     ("test_traffic",     ["RandomOrderRate"]),
+    ("test_traffic",     ["LastChildrenBurst"]),
+    ("test_commands",    ["ExpiryBehindCompletion"]),
 ]
 
 

@@ -29,6 +29,20 @@ class Ambiguous(Exception):
     """The stimulus landed inside a window where the outcome depends on cycle timing."""
 
 
+class Fork(Ambiguous):
+    """Two ops whose order the ports leave free and whose outcomes differ.
+
+    A caller that keeps several engines can run one copy for each option, with the
+    option entered in the copy's choices under key, and keep the copies that go on to
+    explain what the ports show.
+    """
+
+    def __init__(self, message, key, options):
+        super().__init__(message)
+        self.key = key
+        self.options = options
+
+
 class ModelError(Exception):
     """What the engine did cannot be explained by the model."""
 
@@ -280,6 +294,8 @@ class Engine:
         self.inject = None
         self.packet_end = now
         self.release_at = now
+        # orders taken at a Fork, by its key
+        self.choices = {}
 
     def _new_group(self, number):
         group = Group(number)
@@ -508,7 +524,11 @@ class Engine:
     def _touch(self, slot):
         """A header decided against this slot now; its expiry must be settled."""
         if slot.deadline is not None and slot.deadline[0] <= self.now:
-            raise Ambiguous(f"g{slot.group} s{slot.seq}: touched inside its expiry window")
+            key = ("expiry", slot.group, slot.seq, slot.ident)
+            if self.choices.get(key) == "header first":
+                return
+            raise Fork(f"g{slot.group} s{slot.seq}: touched inside its expiry window", key,
+                       ("expiry first", "header first"))
 
     def _expire(self, slot):
         low, high = slot.deadline
@@ -662,7 +682,16 @@ class Engine:
         # what the header and its rows record follows the header beat
         last = max(now, self.packet_end) + self.timing.decision_lag + self.timing.queue_window
         with self._span(now, last):
+            self._expiries_first(packet.header)
             return self._ingress(now, packet)
+
+    def _expiries_first(self, h):
+        """Expiries that a choice put ahead of this header."""
+        for slot in sorted(self.owned, key=lambda s: s.ident):
+            key = ("expiry", slot.group, slot.seq, slot.ident)
+            if (slot.group, slot.seq) == (h.group, h.seq) and slot.deadline is not None \
+                    and self.choices.get(key) == "expiry first":
+                self._expire(slot)
 
     def _ingress(self, now, packet):
         h = packet.header
@@ -677,10 +706,17 @@ class Engine:
         if (last is not None and not last.observed
                 and now - last.pushed_at < self.timing.command_window):
             outcome = self._beside_command(group, packet, last)
-            if outcome is None:
-                raise Ambiguous(f"g{group.number}: packet {now - last.pushed_at} cycles "
-                                "after a command to its group")
-            return outcome
+            if outcome is not None:
+                return outcome
+            key = ("command", group.number, h.seq, h.child, now)
+            choice = self.choices.get(key)
+            if choice == "header first":
+                return self._before_drain(group, packet, last)
+            if choice != "command first":
+                message = f"g{group.number}: packet {now - last.pushed_at} cycles after a command"
+                if self._drain_started(group, last):
+                    raise Fork(message, key, ("command first", "header first"))
+                raise Ambiguous(message)
         if group.drained_at is not None and group.running is not None:
             return self._ingress_in_flip(group, packet)
         return self._decide(group, packet)
@@ -721,6 +757,21 @@ class Engine:
             return None
         self._count_header(h, reasons, counted=True, certain=False)
         return Outcome(decided, frozenset(reasons))
+
+    def _drain_started(self, group, pending):
+        return (pending.command.opcode in (regs.CMD_MODIFY, regs.CMD_RETIRE)
+                and group.running is pending and pending.before is not None
+                and pending.before[0] == G_ACTIVE)
+
+    def _before_drain(self, group, packet, pending):
+        """Decide a header as if the modify or retire had not yet made its group DRAINING."""
+        group.state = G_ACTIVE
+        try:
+            outcome = self._decide(group, packet)
+        finally:
+            group.state = G_DRAINING
+        group.drained_at = self.now if group.used == 0 else None
+        return outcome
 
     def _framing_bad(self, packet):
         beat_bytes = self.config.beat_bytes
@@ -803,11 +854,22 @@ class Engine:
             if ack_slot is not None:
                 self._ack(ack_slot, h.child)
             return outcome
+        releasing = False
         if own.state == RELEASED and self.now - own.since < self.timing.release_window:
             # the release op may still be behind this header
-            raise Ambiguous(f"g{group.number} s{h.seq}: header right after its chunk was "
-                            "released")
-        if self._too_old(group, h.seq):
+            key = ("release", group.number, h.seq, h.child, self.now)
+            choice = self.choices.get(key)
+            if choice is None or dry:
+                raise Fork(f"g{group.number} s{h.seq}: header right after its chunk was "
+                           "released", key, ("release first", "releasing"))
+            releasing = choice == "releasing"
+        if releasing:
+            # the copy still owns the RELEASING slot
+            if h.result:
+                reason = regs.RESULT_UNEXPECTED
+            else:
+                reason = regs.STALE_CHUNK if distance == 0 else regs.NO_SLOT
+        elif self._too_old(group, h.seq):
             # age window first, whatever the lap
             reason = regs.RESULT_UNEXPECTED if h.result else regs.STALE_CHUNK
             late_mark = 0 if h.result else regs.NT_STALE
@@ -1424,6 +1486,8 @@ class Engine:
                 self._complete(pending, regs.ST_BAD_ARG)
                 return
             group.pending_cfg = cfg
+        copies = [(pair[0].state, pair[1].state) for pair in group.map]
+        pending.before = (group.state, group.cfg, group.used, group.quota, copies)
         group.state = G_DRAINING
         group.running = pending
         self.contexts += 1

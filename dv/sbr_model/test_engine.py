@@ -2,6 +2,7 @@
 # test_engine.py : model behaviour on directed cases
 # ============================================================================
 
+import copy
 import random
 
 import ml_dtypes
@@ -10,7 +11,8 @@ import pytest
 
 from sbr_model import arith, regs
 from sbr_model.config import Config
-from sbr_model.engine import Ambiguous, Engine, EventRecord, ModelError, event_queue_problems
+from sbr_model.engine import (Ambiguous, Engine, EventRecord, Fork, ModelError,
+                               event_queue_problems)
 from sbr_model.packet import Egress, Header, Ingress, beat_rows, split_rows
 
 SMALL = Config(slots=64, groups=16, max_children=4, stream_bits=512, max_window=16)
@@ -539,6 +541,55 @@ def test_header_beside_create_and_abort():
     bench.settle(abort)
     assert bench.engine.groups[5].state == "FREE"
     assert bench.engine.free_slots() == SMALL.slots
+
+
+def every_order(engine, now, packet):
+    """Engines after the packet for every order its Forks allow, with the choices made."""
+    work, done = [(copy.deepcopy(engine), {})], []
+    while work:
+        start, choices = work.pop(0)
+        trial = copy.deepcopy(start)
+        trial.choices.update(choices)
+        try:
+            outcome = trial.ingress(now, packet)
+        except Fork as fork:
+            for option in fork.options:
+                work.append((start, {**choices, fork.key: option}))
+            continue
+        done.append((choices, outcome, trial))
+    return done
+
+
+def test_fork_of_a_header_beside_a_modify():
+    bench = Bench(SMALL)
+    bench.create(6, children=2, epoch=3, window_log2=1, quota=4)
+    bench.command(regs.CMD_MODIFY, 6, children=2, epoch=4, window_log2=1, quota=4,
+                  acc_timeout=100, wait_timeout=100)
+    header = Header(dtype=arith.DT_BF16, group=6, epoch=3, seq=0, child=0)
+    packet = Ingress(header, 0, 2, bf16_payload([1.0]))
+    now = bench.step(2)
+    with pytest.raises(Fork):
+        copy.deepcopy(bench.engine).ingress(now, packet)
+    found = {tuple(choices.values()): (outcome.reason, engine.groups[6].used)
+             for choices, outcome, engine in every_order(bench.engine, now, packet)}
+    assert found == {("command first",): (regs.DRAINING, 0), ("header first",): (0, 1)}
+
+
+def test_fork_of_a_header_inside_its_expiry_window():
+    bench = Bench(SMALL)
+    bench.create(7, children=2, window_log2=1, quota=4, acc_timeout=2)
+    bench.send(7, 0, 0, bf16_payload([1.0]))
+    header = Header(dtype=arith.DT_BF16, group=7, epoch=0, seq=0, child=1)
+    packet = Ingress(header, 1, 2, bf16_payload([2.0]))
+    now = bench.step(300)
+    found = {tuple(choices.values()): (outcome.reason,
+                                       sorted(e.packet.kind for e in engine.outstanding()))
+             for choices, outcome, engine in every_order(bench.engine, now, packet)}
+    assert found == {
+        ("header first",): (0, ["down"]),
+        ("expiry first", "release first"): (regs.STALE_CHUNK, ["late", "notify"]),
+        ("expiry first", "releasing"): (regs.STALE_CHUNK, ["notify"]),
+    }
 
 
 def test_ecc_injection_single_and_double():

@@ -275,14 +275,15 @@ class SbrTest(uvm_test):
         while True:
             self.env.scoreboard.flush()
             if (self.env.ingress.idle.is_set() and self.env.ingress.in_progress is None
-                    and not self.model.outstanding()):
+                    and not self.env.scoreboard.outstanding()):
                 break
             if cycle_now() - start > limit:
-                missing = [e.packet.describe() for e in self.model.outstanding()[:5]]
+                missing = [e.packet.describe() for e in self.env.scoreboard.outstanding()[:5]]
                 raise TestFailure(f"packets never left: {missing}")
             await self.cycles(32)
         await self.cycles(200)
         self.env.scoreboard.flush()
+        self.env.scoreboard.prune()
 
     # ---------------------------------------------------------------- quiesce
 

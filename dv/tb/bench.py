@@ -2,6 +2,7 @@
 # bench.py : top-level testbench environment for sbr_top
 # ============================================================================
 
+import copy
 import heapq
 import itertools
 import logging
@@ -16,7 +17,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFra
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber
 
 from sbr_model import Config, Engine, arith, regs
-from sbr_model.engine import Ambiguous, ModelError
+from sbr_model.engine import Ambiguous, Fork, ModelError
 from sbr_model.packet import Egress, Header, split_tuser_out, tuser_in
 
 PERIOD_NS = 10
@@ -437,13 +438,24 @@ class RawEgress(uvm_subscriber):
             self.packets.append(item[2])
 
 
+MODEL_ERRORS = (Ambiguous, ModelError, TestFailure, arith.ConversionError)
+# engines kept side by side at most while forking
+MAX_BRANCHES = 8
+
+
 class Scoreboard(uvm_subscriber):
-    """Feeds the model in cycle order and compares every egress packet with it."""
+    """Feeds the model in cycle order and compares every egress packet with it.
+
+    With forking set, a header at a Fork of the model runs on one engine copy for each
+    order, and a copy is dropped once it fails to explain the ports.
+    """
 
     def build_phase(self):
         self.config = ConfigDB().get(self, "", "config")
         timing = ConfigDB().get(self, "", "timing")
-        self.model = Engine(self.config, timing)
+        self.branches = [Engine(self.config, timing)]
+        self.forking = False
+        self.forks = 0
         self.heap = []
         self.order = itertools.count()
         self.in_progress = None
@@ -466,39 +478,101 @@ class Scoreboard(uvm_subscriber):
         heapq.heappush(self.heap, (when, next(self.order), item))
         self.flush()
 
+    @property
+    def model(self):
+        return self.branches[0]
+
     def flush(self, now=None):
         horizon = self.in_progress if self.in_progress is not None else (
             now if now is not None else cycle_now())
         while self.heap and self.heap[0][0] <= horizon:
             _, _, item = heapq.heappop(self.heap)
-            try:
-                self._apply(item)
-            except (Ambiguous, ModelError, TestFailure, arith.ConversionError) as error:
-                self.errors.append(f"cycle {item[1]}: {type(error).__name__}: {error}")
-                self.logger.error(self.errors[-1])
-                if item[0] == "egress":
-                    self._history(item[2].header.group, item[2].header.seq)
+            self._apply(item)
         if not self.heap and horizon > self.model.now:
             # expiries due by now, so quiet ones show in the counts
-            try:
-                self.model.advance(horizon)
-            except (Ambiguous, ModelError) as error:
-                self.errors.append(f"cycle {horizon}: {type(error).__name__}: {error}")
+            survivors, failures = [], []
+            for model in self.branches:
+                try:
+                    model.advance(horizon)
+                    survivors.append(model)
+                except (Ambiguous, ModelError) as error:
+                    failures.append(error)
+            if survivors:
+                self.branches = survivors
+            else:
+                self.errors.append(f"cycle {horizon}: {type(failures[0]).__name__}: "
+                                   f"{failures[0]}")
+
+    def outstanding(self):
+        """Required packets not yet seen, in the branch that waits for the fewest."""
+        return min((model.outstanding() for model in self.branches), key=len)
+
+    def prune(self):
+        """Keep the branches that wait for no packet, if there are any."""
+        done = [model for model in self.branches if not model.outstanding()]
+        if done:
+            self.branches = done
 
     def _apply(self, item):
+        survivors, failures, results = [], [], []
+        for model in self.branches:
+            saved = copy.deepcopy(model) if self.forking and item[0] == "ingress" else None
+            # each entry is an engine and its copy from before this item
+            work = [(model, saved)]
+            while work:
+                engine, before = work.pop(0)
+                try:
+                    results.append(self._step(engine, item))
+                    survivors.append(engine)
+                except Fork as fork:
+                    if before is None or len(survivors) + len(work) >= MAX_BRANCHES:
+                        failures.append(fork)
+                        continue
+                    self.forks += 1
+                    for option in fork.options:
+                        clone = copy.deepcopy(before)
+                        clone.choices[fork.key] = option
+                        work.append((clone, copy.deepcopy(clone)))
+                except MODEL_ERRORS as error:
+                    failures.append(error)
+        if survivors and len(survivors) <= MAX_BRANCHES:
+            self.branches = survivors
+            self._record(item, results[0])
+            return
+        error = failures[0] if failures else TestFailure(f"{len(survivors)} model branches")
+        self.errors.append(f"cycle {item[1]}: {type(error).__name__}: {error}")
+        self.logger.error(self.errors[-1])
+        if item[0] == "egress":
+            self._history(item[2].header.group, item[2].header.seq)
+
+    def _step(self, model, item):
         kind, when = item[0], item[1]
-        model = self.model
         if kind == "ingress":
-            outcome = model.ingress(when, item[2], item[3])
-            self.outcomes.append((when, item[2], outcome))
-            if outcome.completed:
-                h = item[2].header
-                self.completed_at[(h.group, h.seq, h.result)] = item[3]
-        elif kind == "egress":
+            return model.ingress(when, item[2], item[3])
+        if kind == "egress":
             packet = item[2]
             for problem in packet.note.get("problems", []):
                 raise TestFailure(f"{packet.describe()}: {problem}")
-            entry = model.egress(when, packet)
+            return model.egress(when, packet)
+        if kind == "command":
+            model.push_command(when, item[2])
+        elif kind == "completion":
+            model.completion(when, item[2])
+        elif kind == "reset":
+            model.reset(when)
+        elif kind == "inject":
+            model.arm_inject(item[2])
+        return None
+
+    def _record(self, item, result):
+        kind, when = item[0], item[1]
+        if kind == "ingress":
+            self.outcomes.append((when, item[2], result))
+            if result.completed:
+                h = item[2].header
+                self.completed_at[(h.group, h.seq, h.result)] = item[3]
+        elif kind == "egress":
+            packet, entry = item[2], result
             self.matched += 1
             self.packets_seen.append((when, packet, entry))
             if entry.new_result:
@@ -508,14 +582,6 @@ class Scoreboard(uvm_subscriber):
                 end = self.completed_at.pop(key, None)
                 if end is not None:
                     self.latencies.append((packet.note.get("start", when) - end, h.group, h.seq))
-        elif kind == "command":
-            model.push_command(when, item[2])
-        elif kind == "completion":
-            model.completion(when, item[2])
-        elif kind == "reset":
-            model.reset(when)
-        elif kind == "inject":
-            model.arm_inject(item[2])
 
     def _history(self, group, seq):
         """Log what the model decided for one chunk, to explain a mismatch."""

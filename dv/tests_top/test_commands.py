@@ -631,3 +631,94 @@ class CreateBehindClearWalk(MeetingTest):
             self.send(group, seq, 1, self.row(), epoch=31)
         await self.drained(300)
         self.expect_results(group, 4)
+
+
+@pyuvm.test()
+class HeaderBehindModify(MeetingTest):
+    """C2: first contributions in the old epoch around a modify of an idle group.
+
+    A header taken after the CMD_PUSH write may be decided on either side of the MODIFY
+    op, so the scoreboard keeps both orders until the ports show which one ran: a chunk
+    opened before the op completes and drains, and one refused after it leaves no slot.
+    """
+
+    async def body(self):
+        self.env.scoreboard.forking = True
+        await self.start_crowd()
+        group = 6
+        epoch = 40
+        await self.create(group, children=2, window_log2=1, quota=4, epoch=epoch)
+        for lead in range(0, 12, 2):
+            fresh = epoch + 1
+            self.crowd.send(8)
+            self.send(group, 0, 0, self.row(), epoch=epoch)
+            self.crowd.send(1)
+            self.send(group, 1, 0, self.row(), epoch=epoch)
+            self.crowd.send(4)
+            fields = dict(ROOT, children=2, window_log2=1, quota=4, epoch=fresh,
+                          mcast_group=0x4000 + group)
+            command = regs.Command(regs.CMD_MODIFY, group, self.next_tag(),
+                                   regs.GroupConfig(**fields))
+            await self.push_beside(command, group, lead)
+            await self.drained(100)
+
+            # chunks opened before the op complete, and chunks 2 and 3 prove their
+            # receipt, so the drain ends in either order
+            for seq in (0, 1):
+                self.send(group, seq, 1, self.row(), epoch=epoch)
+            await self.drained(200)
+            for seq in (2, 3):
+                for child in (0, 1):
+                    self.send(group, seq, child, self.row(), epoch=epoch)
+            if await self.wait_completion(command, limit=5000) != regs.ST_OK:
+                raise TestFailure(f"modify of g{group} with lead {lead} failed")
+            await self.settle()
+            await self.expect_used(group, 0, f"after the modify with lead {lead}")
+            epoch = fresh
+        self.report("orders kept open by the scoreboard", self.env.scoreboard.forks)
+        self.crowd.report_waits()
+
+
+@pyuvm.test()
+class ExpiryBehindCompletion(MeetingTest):
+    """C7: the completing contribution of a chunk swept across its expiry.
+
+    The scoreboard keeps the result and the TIMEOUT abort as orders of the two ops
+    until the ports show one of them. The chunk must end in exactly one of the two.
+    """
+
+    timeout_cycles = 400_000
+
+    async def body(self):
+        self.env.scoreboard.forking = True
+        await self.start_crowd()
+        group = 7
+        completed = timed_out = 0
+        for epoch, delay in enumerate(range(250, 700, 25)):
+            await self.create(group, children=2, window_log2=0, quota=2, acc_timeout=2,
+                              epoch=epoch)
+            self.send(group, 0, 0, self.row(), epoch=epoch)
+            await self.drained(0)
+            start = cycle_now()
+            # crowd packets keep the completing header waiting for issue near the expiry
+            self.crowd.send(max(0, delay // 8 - 8))
+            await self.cycles(max(0, start + delay - 40 - cycle_now()))
+            self.crowd.send(8)
+            self.send(group, 0, 1, self.row(), epoch=epoch)
+            self.crowd.send(4)
+            await self.drained(150)
+            results = len([p for p in self.seen(group, 0, "down") if p.header.epoch == epoch])
+            notices = [p for p in self.seen(group, 0, "notify")
+                       if p.header.epoch == epoch and p.header.status == regs.NT_TIMEOUT]
+            if results + len(notices) != 1:
+                self.defer(f"delay {delay}: {results} results and {len(notices)} TIMEOUT "
+                           "notifications for one chunk")
+            completed += results
+            timed_out += len(notices)
+            # the abort frees the held slot before its HOLD deadline
+            await self.command(regs.CMD_ABORT, group)
+            await self.settle()
+        self.report("chunks completed", completed)
+        self.report("chunks timed out", timed_out)
+        self.report("orders kept open by the scoreboard", self.env.scoreboard.forks)
+        self.crowd.report_waits()
