@@ -91,6 +91,12 @@ CHILD_ORDER = {
                     "ParkedEntriesReleased", "ReplaysCutShort"],
 }
 
+# Ops of one group in consecutive issue slots, also at the default build
+MEETINGS = {
+    "test_commands": ["HeaderBehindCreate", "AllocationsBackToBack", "RetransmitBackToBack",
+                      "CreateBehindClearWalk", "HeaderBehindModify"],
+}
+
 
 def merge(*plans):
     """Union of test plans; None stands for every test of the module."""
@@ -106,7 +112,7 @@ def merge(*plans):
 
 # The small build runs every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER)
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER, MEETINGS)
 PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)

@@ -650,9 +650,10 @@ class HeaderBehindModify(MeetingTest):
         await self.create(group, children=2, window_log2=1, quota=4, epoch=epoch)
         for lead in range(0, 12, 2):
             fresh = epoch + 1
+            # chunk 0 opens before the push, and chunk 1 is taken a few cycles after it
             self.crowd.send(8)
             self.send(group, 0, 0, self.row(), epoch=epoch)
-            self.crowd.send(1)
+            self.crowd.send(3)
             self.send(group, 1, 0, self.row(), epoch=epoch)
             self.crowd.send(4)
             fields = dict(ROOT, children=2, window_log2=1, quota=4, epoch=fresh,
