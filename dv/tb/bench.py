@@ -156,11 +156,15 @@ class IngressAgent(uvm_component):
                     self.idle.set()
 
 
+# replay bit of decision_t, above park_valid, park_slot (SLOT_W 10) and park_gen (GEN_W 8)
+DEC_REPLAY_BIT = 1 + 10 + 8
+
+
 class LagMonitor:
     """Pairs every header beat taken on s_axis with the next header decision.
 
     Every header must pass the static checks, so that each one is issued as an op
-    and decided, in arrival order.
+    and decided, in arrival order. Decisions of child-order replays are skipped.
     """
 
     def __init__(self, dut):
@@ -182,7 +186,7 @@ class LagMonitor:
                 if not inside:
                     self.beats.append(cycle_now() + 1)
                 inside = not int(dut.s_axis_tlast.value)
-            if int(dut.dec_valid.value):
+            if int(dut.dec_valid.value) and not int(dut.dec.value) >> DEC_REPLAY_BIT & 1:
                 self.decisions.append(cycle_now())
 
     def lags(self, first, last):

@@ -10,14 +10,17 @@ from tb.base import SbrTest
 from tb.bench import LagMonitor, TestFailure
 from tb.traffic import make_payload
 
-# Stated lag bound and one-row packet rate
+# Stated lag bounds and one-row packet rate; with replays at most one replay or parking
+# release goes between two ops ahead of a header
 LAG_BOUND = 57
+REPLAY_LAG_BOUND = LAG_BOUND + 49
 ALONE_CYCLES_PER_PACKET = 4
 OP_CYCLES = 1
 
 GROUPS = 16
 CHILDREN = 4
 WINDOW_LOG2 = 2
+ORDERED = range(GROUPS, GROUPS + 8)
 
 
 class HeaderLag(SbrTest):
@@ -40,7 +43,7 @@ class HeaderLag(SbrTest):
                     self.send(group, seq, child, payload)
         return len(seqs) * len(children) * GROUPS
 
-    async def measure(self, label, count, cycles_per_packet):
+    async def measure(self, label, count, cycles_per_packet, bound=LAG_BOUND):
         first = len(self.monitor.beats)
         await self.drained(200)
         last = first + count
@@ -55,8 +58,8 @@ class HeaderLag(SbrTest):
         self.report(f"{label} mean lag (cycles)", round(sum(lags) / count, 1))
         self.report(f"{label} cycles per packet", round(rate, 3))
         problems = []
-        if worst > LAG_BOUND:
-            problems.append(f"{label}: header lag {worst} cycles above {LAG_BOUND}")
+        if worst > bound:
+            problems.append(f"{label}: header lag {worst} cycles above {bound}")
         if rate > cycles_per_packet:
             problems.append(f"{label}: {rate:.3f} cycles per packet, slower than "
                             f"{cycles_per_packet}")
@@ -104,3 +107,45 @@ class OneRowWithAcks(HeaderLag):
         problems += await self.check_drops()
         if problems:
             raise TestFailure("; ".join(problems))
+
+
+@pyuvm.test()
+class OneRowWithReplays(HeaderLag):
+    """The second wave of OneRowWithAcks while child-order chunks replay their parked runs."""
+
+    async def body(self):
+        await self.setup()
+        for group in ORDERED:
+            await self.create(group, children=CHILDREN, window_log2=WINDOW_LOG2, child_order=1,
+                              quota=(self.window + 1) * CHILDREN)
+        self.burst(range(self.window), range(CHILDREN))
+        for seq in range(self.window):
+            for child in reversed(range(1, CHILDREN)):
+                for group in ORDERED:
+                    self.send(group, seq, child, self.ordered_row())
+        await self.drained(200)
+        await self.settle()
+
+        # child 0 of each ordered chunk folds and starts the replays of children 1 to 3
+        count = 0
+        for seq in range(self.window, 2 * self.window):
+            count += self.burst([seq], [0])
+            for group in ORDERED:
+                self.send(group, seq - self.window, 0, self.ordered_row())
+            count += len(ORDERED)
+            count += self.burst([seq], range(1, CHILDREN))
+        problems = await self.measure("with replays", count, float("inf"),
+                                      bound=REPLAY_LAG_BOUND)
+        await self.settle()
+        # The monitor pairs header beats with decisions in order, which holds only if a
+        # replay's decision is not counted as one.
+        decisions, beats = len(self.monitor.decisions), len(self.monitor.beats)
+        if decisions != beats:
+            problems.append(f"{decisions} decisions counted for {beats} header beats, so the "
+                            "lags cannot be paired")
+        problems += await self.check_drops()
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+    def ordered_row(self):
+        return make_payload(self.rng, arith.DT_BF16, self.row)
