@@ -152,7 +152,6 @@ module sbr_counters
       bump[s].group = e.group[GroupBits-1:0];
       case (e.kind)
         CE_ACCEPTED:   index = IndexBits'(PC_PACKETS);
-        CE_RETRANSMIT: index = IndexBits'(PC_RETRANSMITS);
         CE_DROP: begin
           // An answered retransmission is not an error drop, and a header that
           // names no usable group counts for none
@@ -526,7 +525,7 @@ module sbr_counters
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       two_bumps[s] = in_valid_q[s] && is_error(in_evt_q[s].fault) &&
-          (in_evt_q[s].kind inside {CE_ACCEPTED, CE_DROP, CE_RETRANSMIT});
+          (in_evt_q[s].kind inside {CE_ACCEPTED, CE_DROP});
     end
   end
 

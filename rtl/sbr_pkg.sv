@@ -375,7 +375,6 @@ package sbr_pkg;
     CE_PACKET_IN  = 3'd1,
     CE_ACCEPTED   = 3'd2,
     CE_DROP       = 3'd3,
-    CE_RETRANSMIT = 3'd4,
     CE_ERROR      = 3'd5,
     CE_PACKET_OUT = 3'd6
   } cnt_kind_e;

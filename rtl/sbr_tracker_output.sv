@@ -110,7 +110,6 @@ module sbr_tracker_output
   pkt_meta_t    next_notify;
   logic         next_evt_valid;
   cnt_evt_t     next_evt;
-  logic         next_retransmit_valid;
 
   always_comb begin
     // Header or replay decision
@@ -214,12 +213,11 @@ module sbr_tracker_output
       next_notify.status = stale_notify ? NT_STALE : notify_e'(8'(stage_a2t.late_mark));
     end
 
-    // Counter events; a retransmission needs a second one
-    next_evt_valid        = 1'b0;
-    next_evt              = '0;
-    next_evt.group_valid  = 1'b1;
-    next_evt.slot         = stage_slot;
-    next_retransmit_valid = 1'b0;
+    // Counter events
+    next_evt_valid       = 1'b0;
+    next_evt             = '0;
+    next_evt.group_valid = 1'b1;
+    next_evt.slot        = stage_slot;
     if (kind == OK_HDR) begin
       next_evt_valid  = stage_valid;
       next_evt.kind   = accept ? CE_ACCEPTED : CE_DROP;
@@ -228,7 +226,7 @@ module sbr_tracker_output
       next_evt.slot   = stage_a2t.slot;
       next_evt.seq    = hdr.seq;
       // An answered retransmission already counts through its drop reason
-      next_retransmit_valid = stage_valid && hdr.retransmit && (drop != DROP_RETRANSMIT);
+      next_evt.retransmit = hdr.retransmit && (drop != DROP_RETRANSMIT);
     end else if (fault != EV_NONE) begin
       next_evt_valid = stage_valid;
       next_evt.kind  = CE_ERROR;
@@ -245,51 +243,6 @@ module sbr_tracker_output
     next_copy      = copy;
     next_copy.slot = stage_slot;
     next_copy.gen  = entry_gen;
-  end
-
-  // ==========================================================================
-  // Retransmission events
-  // ==========================================================================
-
-  // A header with T set needs a second counter event. It waits here for a
-  // cycle without an event, because headers can now be decided back to back.
-  // Sixteen entries hold the longest run of headers with T set: the 8 waiting
-  // headers and those that arrive while they are issued, one per two cycles.
-  // Expiry and poison events taking the free cycles of such a run can still
-  // fill it, which a_retransmit_room reports. The counters read only the
-  // group of this event, so only the group is kept.
-  localparam int RetransmitDepth = 16;
-
-  logic     [GROUP_W-1:0] retransmit_group;
-  logic                   retransmit_full;
-  logic                   retransmit_empty;
-  logic                   retransmit_pop;
-  cnt_evt_t               retransmit_evt;
-
-  assign retransmit_pop = !next_evt_valid && !retransmit_empty;
-
-  sbr_fifo #(
-      .WIDTH(GROUP_W),
-      .DEPTH(RetransmitDepth)
-  ) u_retransmit_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (next_retransmit_valid),
-      .wdata(stage_a2t.op.group),
-      .full (retransmit_full),
-      .pop  (retransmit_pop),
-      .rdata(retransmit_group),
-      .empty(retransmit_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_comb begin
-    retransmit_evt             = '0;
-    retransmit_evt.kind        = CE_RETRANSMIT;
-    retransmit_evt.group_valid = 1'b1;
-    retransmit_evt.group       = retransmit_group;
   end
 
   // ==========================================================================
@@ -316,7 +269,7 @@ module sbr_tracker_output
       dl_wr_valid      <= next_dl_valid;
       copy_req_valid   <= stage_valid && copy_valid;
       notify_req_valid <= next_notify_valid;
-      evt_valid        <= next_evt_valid || !retransmit_empty;
+      evt_valid        <= next_evt_valid;
       if (next_dec_valid) begin
         dec <= next_dec;
       end
@@ -334,8 +287,6 @@ module sbr_tracker_output
       end
       if (next_evt_valid) begin
         evt <= next_evt;
-      end else if (!retransmit_empty) begin
-        evt <= retransmit_evt;
       end
     end
   end
@@ -387,8 +338,6 @@ module sbr_tracker_output
 
 `ifndef SYNTHESIS
 
-  a_retransmit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) next_retransmit_valid |-> !retransmit_full);
 
   a_one_spawn_per_op :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -208,7 +208,7 @@ module sbr_cover
   logic queue_request;
   logic counter_command;
 
-  assign tracker_header_event = sbr_top.evt_valid[1] && (sbr_top.evt[1].kind != CE_RETRANSMIT);
+  assign tracker_header_event = sbr_top.evt_valid[1];
   assign queue_request = sbr_top.copy_req_valid || sbr_top.notify_req_valid;
   assign counter_command = sbr_top.cnt_clear_valid || sbr_top.cnt_free_valid;
 

@@ -15,8 +15,8 @@ SEED = 0xC0C7
 MASK32 = 0xFFFFFFFF
 
 # Event kinds, drop reasons and record codes of the interface specification
-KIND_NONE, KIND_PACKET_IN, KIND_ACCEPTED, KIND_DROP, KIND_RETRANSMIT, KIND_ERROR, \
-    KIND_PACKET_OUT = range(7)
+KIND_NONE, KIND_PACKET_IN, KIND_ACCEPTED, KIND_DROP = range(4)
+KIND_ERROR, KIND_PACKET_OUT = 5, 6
 DROP_BAD_VERSION, DROP_GROUP_RANGE, DROP_GROUP_FREE, DROP_RETRANSMIT = 1, 6, 7, 18
 DROP_REASONS = 19
 ECC_CORRECTED, ECC_UNCORRECTABLE, FRAMING, TIMEOUT, EXPIRED, POISON_ABORT, \
@@ -78,8 +78,6 @@ class CounterModel:
             if reason != DROP_RETRANSMIT:
                 self.bump(event, GRP_DROPS)
             retransmission = event["retransmit"] or reason == DROP_RETRANSMIT
-        elif kind == KIND_RETRANSMIT:
-            retransmission = True
         elif code in GROUP_ERROR_CODES:
             self.bump(event, GRP_ERRORS)
         # once per header, whether T is set, the drop answers it, or both
@@ -109,7 +107,7 @@ def random_event(rng, source_kinds):
 # What each source of the engine sends, by source index
 SOURCE_KINDS = [
     [KIND_PACKET_IN, KIND_DROP],
-    [KIND_ACCEPTED, KIND_DROP, KIND_RETRANSMIT, KIND_ERROR],
+    [KIND_ACCEPTED, KIND_DROP, KIND_ERROR],
     [KIND_ERROR],
     [KIND_ERROR],
     [KIND_NONE],
@@ -297,12 +295,11 @@ async def retransmissions_in_one_event(dut):
     header = dict(kind=KIND_ACCEPTED, group_valid=1, group=3, reason=0, fault=0, retransmit=1)
     answered = dict(header, kind=KIND_DROP, reason=DROP_RETRANSMIT)
     duplicate = dict(header, kind=KIND_DROP, reason=13)
-    second = dict(header, kind=KIND_RETRANSMIT, retransmit=0)
-    for events in ({1: header}, {1: answered}, {1: duplicate}, {1: second},
+    for events in ({1: header}, {1: answered}, {1: duplicate},
                    {0: dict(duplicate, retransmit=0), 1: header}):
         await bench.cycle(events)
     await bench.idle(40)
-    assert bench.model.group[3] == [2, 2, 5, 0]
+    assert bench.model.group[3] == [2, 2, 4, 0]
     await bench.check_all("retransmissions")
 
 

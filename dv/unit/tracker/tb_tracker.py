@@ -59,7 +59,7 @@ async def copy_before_reuse_and_stale_after_release(dut):
     # right behind the last contribution the slot is COMPLETING
     behind = await bench.hdr(1, 100, 1, retransmit=1)
     assert reason(behind) == C["DROP_DUPLICATE"] and behind.copy is None
-    assert len(behind.events) == 2
+    assert len(behind.events) == 1 and behind.events[0]["retransmit"]
 
     await send(bench, 1, 100)
     assert state(bench, 1, 100) == "HOLD"
@@ -1067,7 +1067,7 @@ async def ops_on_one_slot_back_to_back(dut):
         hdr_op(bench, 61, 4, 1)])
     chunk = slot_of(bench, 61, 4)
     assert first.dec["accept"] and first.dec["overwrite"]
-    assert reason(duplicate) == C["DROP_DUPLICATE"] and len(duplicate.events) == 2
+    assert reason(duplicate) == C["DROP_DUPLICATE"] and duplicate.events[0]["retransmit"]
     assert second.dec["accept"] and not second.dec["overwrite"] and not second.dec["complete"]
     assert reason(mismatch) == C["DROP_MISMATCH"]
     assert third.dec["complete"] and state(bench, 61, 4) == "COMPLETING"
@@ -1169,8 +1169,8 @@ async def parks_replays_and_parking_releases_back_to_back(dut):
 
 @cocotb.test()
 async def retransmissions_back_to_back(dut):
-    """Headers with T set in consecutive cycles, each with its second counter event
-    held until a cycle without an event, and a fault event among them."""
+    """Headers with T set in consecutive cycles, each counted as a retransmission in
+    its own counter event, and fault events among them."""
     bench = Bench(dut, seed=65)
     await bench.start()
     bench.configure(64, children=4, window_log2=2, acc_timeout=3)
@@ -1181,17 +1181,16 @@ async def retransmissions_back_to_back(dut):
              for seq in range(3) for child in range(4)]
     burst += [hdr_op(bench, 65, 0, 0, retransmit=1), hdr_op(bench, 65, 0, 0, retransmit=1)]
     expects = await back_to_back(bench, burst)
-    assert all(len(e.events) == 2 for e in expects)
+    assert all(len(e.events) == 1 and e.events[0]["retransmit"] for e in expects)
     assert all(e.dec["complete"] for e in expects[3:12:4])
     assert reason(expects[-1]) == C["DROP_DUPLICATE"]
-    assert bench.most_late_events >= len(burst)
 
-    # an expiry and a poison in the cycles behind, while the queue drains
+    # an expiry and a poison in the cycles behind
     bench.now = 20
     chunk = slot_of(bench, 65, 0)
     tail = await back_to_back(bench, [
         bench.stage_a.ref("OK_EXPIRE", chunk), hdr_op(bench, 64, 3, 0, retransmit=1),
         bench.stage_a.ref("OK_POISON", slot_of(bench, 64, 3), reason=C["NT_POISON"])])
-    assert tail[0].events[0]["kind"] == C["CE_ERROR"] and len(tail[1].events) == 2
+    assert tail[0].events[0]["kind"] == C["CE_ERROR"] and tail[1].events[0]["retransmit"]
     assert tail[2].events[0]["kind"] == C["CE_ERROR"]
     await bench.settle()

@@ -27,7 +27,6 @@ ISSUE_GAP = int(os.environ.get("SBR_ISSUE_GAP", "2"))
 SPAWN_LOOP = 8
 
 # Retransmission events the tracker can hold back
-RETRANSMIT_QUEUE = 16
 
 # Output port, its valid and its type
 PORTS = (
@@ -309,9 +308,6 @@ class Bench:
         self.now = 0
         self.spacing = ISSUE_GAP
         self.checked = 0
-        # Second counter events, each with the first edge at which it may leave
-        self.late_events = deque()
-        self.most_late_events = 0
         self.tally = Counter()
         # Op issue's side of the replay handshake
         self.take_replays = True
@@ -399,16 +395,9 @@ class Bench:
             await RisingEdge(self.dut.clk)
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
-        for _ in range(4 * RETRANSMIT_QUEUE):
-            if not self.late_events:
-                break
-            await RisingEdge(self.dut.clk)
         self.finish()
 
     def finish(self):
-        for _, event in self.late_events:
-            self.errors.append(f"missing evt {event}")
-        self.late_events.clear()
         if self.errors:
             raise AssertionError("\n".join(self.errors[:20]))
 
@@ -446,13 +435,8 @@ class Bench:
                             ("copy_req", expect.copy), ("notify_req", expect.notify)):
             if value is not None:
                 due[port] = value
-        # The first event leaves with the other outputs. A second one waits
-        # for an edge at which no op has a first event.
         if expect.events:
             due["evt"] = expect.events[0]
-        for event in expect.events[1:]:
-            self.late_events.append((sample + 2, event))
-        self.most_late_events = max(self.most_late_events, len(self.late_events))
         for pulse in PULSES:
             if getattr(expect, pulse):
                 due[pulse] = True
@@ -510,8 +494,6 @@ class Bench:
 
     def _check(self, edge):
         due = self.expected.pop(edge, {})
-        if "evt" not in due and self.late_events and self.late_events[0][0] <= edge:
-            due["evt"] = self.late_events.popleft()[1]
         for port, valid, type_name in PORTS:
             shown = int(getattr(self.dut, valid).value)
             want = due.get(port)

@@ -308,13 +308,11 @@ class TrackerModel:
                              target=dict(slot=a2t["ack_slot"], gen=a2t["ack_gen"],
                                          child=child))
 
-        first = dict(kind=C["CE_ACCEPTED"] if accepted else C["CE_DROP"], group_valid=1,
-                     group=a2t["op"]["group"], reason=reason, fault=0, seq=h["seq"])
-        out.events.append(first)
-        # The retransmission count needs only the group
-        if h["retransmit"] and reason != C["DROP_RETRANSMIT"]:
-            out.events.append(dict(kind=C["CE_RETRANSMIT"], group_valid=1,
-                                   group=a2t["op"]["group"], reason=0, fault=0, seq=0, slot=0))
+        # An answered retransmission counts through its drop reason alone
+        retransmit = int(bool(h["retransmit"]) and reason != C["DROP_RETRANSMIT"])
+        out.events.append(dict(kind=C["CE_ACCEPTED"] if accepted else C["CE_DROP"], group_valid=1,
+                               group=a2t["op"]["group"], reason=reason, fault=0, seq=h["seq"],
+                               retransmit=retransmit))
 
     def _replay(self, a2t, now, out):
         target = a2t["op"]["target"]
