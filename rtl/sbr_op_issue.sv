@@ -53,10 +53,6 @@ module sbr_op_issue
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // Cycles between issue slots. Stages that still take one op every two
-  // cycles need 2, and the one-cycle pipeline runs at 1.
-  localparam int IssueSpacing = 2;
-
   // The side sources stop at the high-water mark. Past it the tracker can
   // still add one entry for every op picked and not yet spawned (eight at one
   // op per cycle, issue to spawn being seven cycles) and one for each forced
@@ -226,7 +222,6 @@ module sbr_op_issue
   // Issue
   // ==========================================================================
 
-  logic             issue_slot;
   logic [SkipW-1:0] bg_skipped;
   logic             force_bg;
   logic             replay_waiting;
@@ -244,16 +239,15 @@ module sbr_op_issue
   // ahead of the spawn queue, because the credits bound them. They yield the
   // slot after one of theirs to a waiting header, so short replays can never
   // hold headers back for long.
-  assign issue_slot = (IssueSpacing == 1) || !op_valid;
   assign force_bg = bg_waiting && (32'(bg_skipped) == BgShare - 1);
   assign class_yield = class_last && hdr_valid;
   assign replay_waiting = replay_valid && credit_free && !class_yield;
   assign first_waiting = (prel_waiting && !class_yield) || replay_waiting || !spawn_empty;
-  assign pick_bg = issue_slot && bg_waiting && (force_bg || (!first_waiting && !hdr_valid));
-  assign pick_prel = issue_slot && prel_waiting && !class_yield && !force_bg;
-  assign pick_replay = issue_slot && replay_waiting && !prel_waiting && !force_bg;
-  assign pick_spawn = issue_slot && !spawn_empty && !pick_prel && !replay_waiting && !force_bg;
-  assign pick_hdr = issue_slot && !first_waiting && hdr_valid && !force_bg;
+  assign pick_bg = bg_waiting && (force_bg || (!first_waiting && !hdr_valid));
+  assign pick_prel = prel_waiting && !class_yield && !force_bg;
+  assign pick_replay = replay_waiting && !prel_waiting && !force_bg;
+  assign pick_spawn = !spawn_empty && !pick_prel && !replay_waiting && !force_bg;
+  assign pick_hdr = !first_waiting && hdr_valid && !force_bg;
   assign pick_any = pick_bg || pick_prel || pick_replay || pick_spawn || pick_hdr;
   assign pick_op = pick_any && !pick_gap;
 
@@ -264,7 +258,7 @@ module sbr_op_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_last <= 1'b0;
-    end else if (issue_slot && pick_any) begin
+    end else if (pick_any) begin
       class_last <= pick_prel || pick_replay;
     end
   end
@@ -272,12 +266,10 @@ module sbr_op_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bg_skipped <= '0;
-    end else if (issue_slot) begin
-      if (pick_bg || !bg_waiting) begin
-        bg_skipped <= '0;
-      end else if (pick_any) begin
-        bg_skipped <= bg_skipped + 1'b1;
-      end
+    end else if (pick_bg || !bg_waiting) begin
+      bg_skipped <= '0;
+    end else if (pick_any) begin
+      bg_skipped <= bg_skipped + 1'b1;
     end
   end
 
@@ -336,9 +328,9 @@ module sbr_op_issue
   // of four slots, and a parking release at most two slots, one yielded to a
   // header and one forced to the background. A command op that no gap passes
   // waits at most one turn, the walk-op term of the abort bound.
-  localparam int BgWait = 2 * BgShare * IssueSpacing;
-  localparam int TurnWait = BgShare * IssueSpacing;
-  localparam int PrelWait = 3 * IssueSpacing;
+  localparam int BgWait = 2 * BgShare;
+  localparam int TurnWait = BgShare;
+  localparam int PrelWait = 3;
 
   int unsigned gap_wait;
   int unsigned cmd_op_wait;
@@ -378,18 +370,8 @@ module sbr_op_issue
   a_spawn_next_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_spawn_valid && spawn_empty |=>
-      !issue_slot || pick_spawn || pick_prel || pick_replay || pick_bg);
+      pick_spawn || pick_prel || pick_replay || pick_bg);
 
-  if (IssueSpacing == 2) begin : g_two_cycle_checks
-    a_gap_in_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> !op_valid);
-
-    a_issue_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) op_valid |=> !op_valid);
-
-    a_spawn_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) trk_spawn_valid |=> !trk_spawn_valid);
-  end
 
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -404,7 +386,7 @@ module sbr_op_issue
       trk_spawn_valid |-> trk_spawn.kind inside {OK_ACK, OK_RELEASE});
 
   a_bg_share :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_slot && force_bg |-> pick_bg);
+  assert property (@(posedge clk) disable iff (!rst_n) force_bg |-> pick_bg);
 
   a_hdr_group :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |-> 32'(hdr.group) < CFG.GROUPS);
@@ -483,7 +465,7 @@ module sbr_op_issue
 
   a_replay_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_slot && class_last && hdr_valid |-> !pick_prel && !pick_replay);
+      class_last && hdr_valid |-> !pick_prel && !pick_replay);
 
   a_replay_takes_credit :
   assert property (@(posedge clk) disable iff (!rst_n) pick_replay |-> credit_free);
@@ -493,11 +475,11 @@ module sbr_op_issue
 
   a_prel_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_slot && prel_waiting && !class_yield && !force_bg |-> pick_prel);
+      prel_waiting && !class_yield && !force_bg |-> pick_prel);
 
   a_replay_before_spawn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_slot && replay_waiting && !prel_waiting && !force_bg |-> pick_replay);
+      replay_waiting && !prel_waiting && !force_bg |-> pick_replay);
 `endif
 
 endmodule

@@ -44,8 +44,7 @@ class IssueModel:
     checked for legality and fairness by the bench.
     """
 
-    def __init__(self, spacing):
-        self.spacing = spacing
+    def __init__(self):
         self.queue = deque()
         self.skipped = 0
         self.gap_turn = False
@@ -56,7 +55,8 @@ class IssueModel:
 
     def decide(self, hdr, spawn, expire, cmd, replay, rend, gap):
         """Grants of one cycle, before the side push."""
-        slot = self.spacing == 1 or not self.last_issued
+        # every cycle is an issue slot
+        slot = True
         other_bg = cmd is not None or expire is not None
         bg = other_bg or gap
         force = bg and self.skipped == BG_SHARE - 1

@@ -2,7 +2,6 @@
 # tb_op_issue.py : op issue against the issue-rule model
 # ============================================================================
 
-import os
 import random
 import sys
 from collections import Counter, deque
@@ -20,7 +19,7 @@ from issue_model import (  # noqa: E402
     KIND_PREL, KIND_RELEASE, KIND_REPLAY, KIND_SENT, KIND_WALK, SPAWN_DELAY, SPAWN_DEPTH,
     IssueModel, Item)
 
-SPACING = int(os.environ.get("SBR_ISSUE_SPACING", "1"))
+SPACING = 1
 # A background op or a gap waits at most two background turns
 BG_WAIT = 2 * BG_SHARE * SPACING
 SIDES = ("sent", "dp_poison", "bld_poison")
@@ -83,7 +82,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.traffic = traffic
-        self.model = IssueModel(SPACING)
+        self.model = IssueModel()
         self.sources = {name: Source(name) for name in
                         ("hdr", "expire", "cmd", "replay", "rend", "gap") + SIDES}
         self.spawns = {}

@@ -2,15 +2,7 @@
 # test_op_issue.py : builds and runs the op issue testbench
 # ============================================================================
 
-import re
 from pathlib import Path
-
-
-def issue_spacing(source):
-    """Issue spacing that the RTL is built with."""
-    found = re.search(r"localparam\s+int\s+IssueSpacing\s*=\s*(\d+)\s*;", source.read_text())
-    assert found, "IssueSpacing not found in op issue"
-    return found.group(1)
 
 
 def test_op_issue():
@@ -20,8 +12,7 @@ def test_op_issue():
     here = Path(__file__).resolve().parent
     root = here.parents[2]
     rtl = root / "rtl"
-    spacing = issue_spacing(rtl / "sbr_op_issue.sv")
-    build = root / "build" / "op_issue" / f"spacing_{spacing}"
+    build = root / "build" / "op_issue"
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
         sources=[rtl / "sbr_pkg.sv", rtl / "sbr_fifo.sv", rtl / "sbr_rr_arbiter.sv",
@@ -36,7 +27,6 @@ def test_op_issue():
         hdl_toplevel="sbr_op_issue_tb",
         build_dir=build,
         test_dir=here,
-        extra_env={"SBR_ISSUE_SPACING": spacing},
         results_xml=str(build / "results.xml"),
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
     )
