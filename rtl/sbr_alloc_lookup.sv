@@ -267,17 +267,17 @@ module sbr_alloc_lookup
         dir_drain_entry <= drain_entry;
         dir_drain_slot  <= drain_slot;
       end
-      if (g2a_valid) begin
-        dir_op_q        <= op;
-        dir_cfg         <= cfg_active;
-        dir_cmd_status  <= cmd_status_now;
-        dir_copy        <= copy_sel;
-        dir_lap         <= lap;
-        dir_map_addr    <= map_addr;
-        dir_hdr_drop    <= hdr_drop;
-        dir_table_valid <= g2a.newest_valid;
-        dir_table_age   <= table_age;
-      end
+      // Loaded in every cycle, so that the op valid, which also selects the
+      // group state read for the command checks, drives no wide enable
+      dir_op_q        <= op;
+      dir_cfg         <= cfg_active;
+      dir_cmd_status  <= cmd_status_now;
+      dir_copy        <= copy_sel;
+      dir_lap         <= lap;
+      dir_map_addr    <= map_addr;
+      dir_hdr_drop    <= hdr_drop;
+      dir_table_valid <= g2a.newest_valid;
+      dir_table_age   <= table_age;
     end
   end
 

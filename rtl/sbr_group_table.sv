@@ -152,10 +152,8 @@ module sbr_group_table
       last_row   <= '0;
     end else begin
       last_write <= write_row;
-      if (write_row) begin
-        last_group <= own_group;
-        last_row   <= row_next;
-      end
+      last_group <= own_group;
+      last_row   <= row_next;
     end
   end
 
