@@ -224,6 +224,44 @@ module sbr_cover
       sbr_top.expire_valid && sbr_top.expire_ready && sbr_top.dl_wr_valid &&
       $past(sbr_top.dl_wr_valid));
 
+  // ==========================================================================
+  // Forwards from the op one cycle ahead
+  // ==========================================================================
+
+  // Each forward taken by an op, one per table of stages G, A and T
+  logic table_row_forward;
+  logic table_state_forward;
+  logic map_far_forward;
+  logic map_near_forward;
+  logic newest_forward;
+  logic usage_forward;
+  logic slot_forward;
+
+  assign table_row_forward = sbr_top.u_group_table.busy_q && sbr_top.u_group_table.last_write &&
+      (sbr_top.u_group_table.last_group == sbr_top.u_group_table.own_group);
+  assign table_state_forward = sbr_top.u_group_table.busy_q && sbr_top.u_group_table.grp_wr_valid &&
+      (sbr_top.u_group_table.grp_wr_group[GroupBits-1:0] == sbr_top.u_group_table.own_group);
+  assign map_far_forward = sbr_top.u_slot_alloc.u_lookup.dir_op &&
+      sbr_top.u_slot_alloc.u_lookup.map_last_valid &&
+      (sbr_top.u_slot_alloc.u_lookup.map_last_addr == sbr_top.u_slot_alloc.u_lookup.dir_map_addr);
+  assign map_near_forward = sbr_top.u_slot_alloc.u_lookup.dec_op &&
+      sbr_top.u_slot_alloc.u_lookup.map_last_valid && sbr_top.u_slot_alloc.u_lookup.map_near_q;
+  assign newest_forward = sbr_top.u_slot_alloc.u_lookup.dec_op &&
+      sbr_top.u_slot_alloc.u_lookup.near_newest;
+  assign usage_forward = sbr_top.u_slot_alloc.u_pool.usage_fwd_valid &&
+      (sbr_top.u_slot_alloc.u_pool.usage_fwd_group == sbr_top.u_slot_alloc.u_pool.group_q) &&
+      (sbr_top.u_slot_alloc.dec_op || sbr_top.u_slot_alloc.dec_drain);
+  assign slot_forward = sbr_top.u_tracker.forward_hit;
+
+  c_forward_table_row   : cover property (@(posedge clk) disable iff (!rst_n) table_row_forward);
+  c_forward_table_state : cover property (@(posedge clk) disable iff (!rst_n) table_state_forward);
+  c_forward_map_far     : cover property (@(posedge clk) disable iff (!rst_n) map_far_forward);
+  c_forward_map_near    : cover property (@(posedge clk) disable iff (!rst_n) map_near_forward);
+  c_forward_newest      : cover property (@(posedge clk) disable iff (!rst_n) newest_forward);
+  c_forward_usage       : cover property (@(posedge clk) disable iff (!rst_n) usage_forward);
+  c_forward_directory   : cover property (@(posedge clk) disable iff (!rst_n) sbr_top.u_slot_alloc.u_park_dir.forward);
+  c_forward_slot        : cover property (@(posedge clk) disable iff (!rst_n) slot_forward);
+
 endmodule
 
 bind sbr_top sbr_cover #(.CFG(CFG)) u_cover (
