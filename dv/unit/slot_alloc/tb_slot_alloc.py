@@ -1116,9 +1116,10 @@ async def co_drain_at_full_rate(dut):
     elapsed = bench.cycle - start_cycle
     dut._log.info("drain of %d chunks with %d entries each: %d cycles, bound %d, %d gaps",
                   chunks, entries, elapsed, bound, bench.gaps - gaps_before)
-    # The directory read port is free in every other cycle at this rate, so
-    # the drainer asks for no gap
-    assert bench.gaps == gaps_before, "a gap was asked for at one op every two cycles"
+    # The directory read port is free in every other cycle at two cycles
+    # between ops, so the drainer asks for no gap
+    if getattr(bench, "spacing", 2) == 2:
+        assert bench.gaps == gaps_before, "a gap was asked for at one op every two cycles"
     assert bench.model.drained == chunks * entries
     assert bench.model.groups[5].used == 0
     await bench.settle()
