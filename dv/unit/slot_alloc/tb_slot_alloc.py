@@ -964,6 +964,8 @@ async def co_open_park_heads_refill(dut):
     """Three open-parks take two slots each while one free slot waits behind the heads and
     released slots return between them, and a fourth open-park still finds both slots."""
     bench = await start(dut)
+    # The issue times below are those of two cycles between ops
+    bench.spacing = 2
     slots = bench.p["slots"]
     cfg = await bench.create(1, epoch=3, window_log2=2, children=4, quota=slots, child_order=1)
 
