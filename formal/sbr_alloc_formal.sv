@@ -28,7 +28,7 @@ module sbr_alloc_formal
   localparam int Children = CFG.MAX_CHILDREN;
   localparam int CursorW = $clog2(Children + 1);
   localparam int Stages = QUARANTINE_CYCLES - 2;
-  localparam int HeadDepth = 4;
+  localparam int HeadDepth = 6;
   localparam int DirPlaces = CFG.SLOTS * Children;
   localparam int Places = CFG.SLOTS + 3 + HeadDepth + Stages + 1 + DirPlaces + Children + 1 + 2 +
       CFG.SLOTS + 1 + 2;
@@ -641,7 +641,7 @@ module sbr_alloc_formal
        (u_alloc.u_pool.u_free_list.pop && u_alloc.u_pool.u_free_list.second_valid)) &&
       ((u_alloc.u_pool.u_free_list.fetch_q == '0) ||
        (32'(u_alloc.u_pool.u_free_list.head_count) >= 2)) &&
-      ((u_alloc.u_pool.u_free_list.stored == '0) || (all_places == HeadDepth));
+      ((u_alloc.u_pool.u_free_list.stored == '0) || (all_places >= HeadDepth - 2));
 
   assign heads_ready = 32'(u_alloc.u_pool.u_free_list.head_count) >=
       ((32'(u_alloc.u_pool.u_free_list.free_count) < 2) ? 32'(u_alloc.u_pool.u_free_list.free_count) : 2);

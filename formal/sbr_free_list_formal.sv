@@ -22,7 +22,7 @@ module sbr_free_list_formal
   localparam int SlotBits = $clog2(CFG.SLOTS);
   localparam int CountW = $clog2(CFG.SLOTS + 1);
   localparam int Stages = QUARANTINE_CYCLES - 2;
-  localparam int HeadDepth = 4;
+  localparam int HeadDepth = 6;
 
   // ==========================================================================
   // Stage A rules
@@ -102,7 +102,7 @@ module sbr_free_list_formal
       (32'(available) <= CFG.SLOTS);
 
   assign list_heads = ((u_list.fetch_q == '0) || (32'(u_list.head_count) >= 2)) &&
-      ((u_list.stored == '0) || (all_places == HeadDepth));
+      ((u_list.stored == '0) || (all_places >= HeadDepth - 2));
 
   assign heads_ready = 32'(u_list.head_count) >=
       ((32'(u_list.free_count) < 2) ? 32'(u_list.free_count) : 2);

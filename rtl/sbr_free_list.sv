@@ -33,10 +33,12 @@ module sbr_free_list
   // is the bypass register, which joins the heads behind the fetched words.
   localparam int Stages = QUARANTINE_CYCLES - 2;
 
-  // Two heads can be taken in every cycle. Four head registers, two words
-  // in flight from the RAM banks and the bypass register cover the one-cycle
-  // read latency.
-  localparam int HeadDepth = 4;
+  // Two heads can be taken in every cycle. The refill is decided from the
+  // registers alone, as if two heads were taken, so the RAM ports never wait
+  // for the decide cycle. Six head registers hold what arrives when none is
+  // taken, and two words in flight from the RAM banks and the bypass
+  // register cover the one-cycle read latency.
+  localparam int HeadDepth = 6;
   localparam int HeadCountW = $clog2(HeadDepth + 1);
   localparam int BankDepth = CFG.SLOTS / 2;
   localparam int BankAddrW = SlotBits - 1;
@@ -87,16 +89,17 @@ module sbr_free_list
   logic [HeadCountW-1:0] room;
   logic [    CountW-1:0] stored_left;
 
-  assign push      = fill_valid || hold_valid[Stages-1];
+  assign push = fill_valid || hold_valid[Stages-1];
   assign push_slot = fill_valid ? fill_slot : hold_slot[Stages-1];
 
-  assign pops      = HeadCountW'(pop) + HeadCountW'(pop_second);
-  assign kept      = head_count - pops;
-  assign room      = HeadCountW'(HeadDepth) - kept - HeadCountW'(fetch_q) - HeadCountW'(bypass_q);
+  assign pops = HeadCountW'(pop) + HeadCountW'(pop_second);
+  assign kept = head_count - pops;
+  assign room = HeadCountW'(HeadDepth) - head_count - HeadCountW'(fetch_q) - HeadCountW'(bypass_q);
 
   // Fetch as many stored words as the heads have room for, up to one per
-  // bank. A word stored whenever the RAM holds anything keeps the heads full
-  // behind it, so two heads are ready in the cycle after any two are taken.
+  // bank. While the RAM holds a word, at least four head places are filled
+  // or on their way, so two heads are ready in the cycle after any two are
+  // taken.
   always_comb begin
     fetch = '0;
     if ((stored != '0) && (room != '0)) begin
@@ -217,10 +220,10 @@ module sbr_free_list
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(head_count) + 32'(fetch_q) + 32'(bypass_q) <= HeadDepth);
 
-  // Every head place is taken while the RAM holds a word
+  // Four head places or more are taken while the RAM holds a word
   a_heads_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stored != '0) |-> 32'(head_count) + 32'(fetch_q) + 32'(bypass_q) == HeadDepth);
+      (stored != '0) |-> 32'(head_count) + 32'(fetch_q) + 32'(bypass_q) >= HeadDepth - 2);
 
   // Two heads whenever two slots are free and past quarantine, also in the
   // cycle after two were taken
