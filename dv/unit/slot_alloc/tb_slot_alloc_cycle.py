@@ -27,12 +27,7 @@ SPAWN_DELAY = 2
 
 
 class CycleBench(base.Bench):
-    """Drives one op in any cycle, as op issue does at one op per cycle. A gap
-    granted in cycle c leaves the op port empty in cycle c + 1."""
-
-    def __init__(self, dut):
-        super().__init__(dut)
-        self.gap_hold = False
+    """Drives one op in any cycle, as op issue does at one op per cycle."""
 
     def drive(self, op):
         group = op["group"]
@@ -52,8 +47,8 @@ class CycleBench(base.Bench):
         return expect
 
     async def now(self, op):
-        """Issues op in this cycle, which must not be a granted gap."""
-        assert not self.gap_hold, f"cycle {self.cycle} belongs to a gap"
+        """Issues op in this cycle, with no gap asked for."""
+        assert int(self.dut.gap_valid.value) == 0, f"cycle {self.cycle}: gap asked for"
         expect = self.drive(op)
         await self.tick()
         return expect
@@ -220,7 +215,6 @@ class OpIssue:
                 self.skipped = 0
         dut.gap_ready.value = int(grant)
         await bench.tick()
-        dut.gap_ready.value = 0
 
 
 @cocotb.test()
