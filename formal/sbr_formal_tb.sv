@@ -385,7 +385,7 @@ module sbr_formal_tb
       if (u_alloc_harness.flight_chunk_dec) begin
         drain_chunk_count <= drain_chunk_count + 1;
       end
-      if (u_alloc_harness.gap_valid && gap_grant) begin
+      if (u_alloc_harness.gap_valid) begin
         gap_count <= gap_count + 1;
       end
       if (u_alloc_harness.release_exec) begin
@@ -508,7 +508,12 @@ module sbr_formal_tb
     report("parking releases", prel_count);
     report("entries drained", drain_entry_count);
     report("chunks drained", drain_chunk_count);
-    report("gaps granted", gap_count);
+    // Ops come two cycles apart here, which leaves the drainer a free cycle
+    // in every two, so it never asks op issue for an empty slot
+    $display("  %-28s %8d", "cycles with a gap asked for", gap_count);
+    if (gap_count != 0) begin
+      $error("gap asked for with ops two cycles apart");
+    end
     $finish;
   end
 

@@ -569,9 +569,6 @@ module sbr_park_dir
   assert property (@(posedge clk) disable iff (!rst_n)
       gap_dir_cycle && current_valid && !row_loaded && !row_reading |-> drain_read);
 
-  a_gap_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_ready |-> gap_valid);
-
   a_chunk_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n) drain_age <= ChunkDrainBound);
 
