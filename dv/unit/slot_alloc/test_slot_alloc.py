@@ -57,5 +57,5 @@ def test_slot_alloc(name):
 
 # Child-order cases of the pipeline model at one op per cycle
 @pytest.mark.parametrize("name", sorted(BUILDS))
-def test_slot_alloc_cycle(name):
+def test_slot_alloc_child_cycle(name):
     run_bench(name, "tb_slot_alloc_cycle", "alloc_cycle")
