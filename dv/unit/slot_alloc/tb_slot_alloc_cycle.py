@@ -298,3 +298,61 @@ async def c9_abort_drains_under_full_traffic(dut):
     await bench.issue(base.cmd_op(group, CO_FREE, tag=9))
     await retire_chunks(bench, other)
     await quiesce(bench)
+
+
+@cocotb.test()
+async def c9_drain_rate_under_full_traffic(dut):
+    """Parked entries of released chunks drain at the one-cycle rates while another
+    group's headers fill every issue slot and no other background op waits."""
+    bench = await cycle_start(dut)
+    group, other = 2, 5
+    cfg = await bench.create(group, epoch=4, window_log2=1, children=4, quota=12, child_order=1)
+    busy = await bench.create(other, epoch=8, window_log2=1, children=4, quota=4)
+    chunks = (10, 11, 12)
+    for seq in chunks:
+        exp = await bench.issue(base.hdr_op(group, seq, cfg.epoch, child=3))
+        assert exp.verdict == CV_OPEN_PARK
+        exp = await bench.issue(base.hdr_op(group, seq, cfg.epoch, child=2))
+        assert exp.verdict == CV_PARK
+    await bench.settle()
+
+    issue = OpIssue(bench)
+    count = [0]
+
+    def next_header():
+        count[0] += 1
+        return base.hdr_op(other, count[0] // 4 % 2, busy.epoch, child=count[0] % 4)
+
+    issue.header = next_header
+    # Expiry releases of every chunk, spawned back to back
+    start_cycle = bench.cycle
+    for slot, _, seq in list(bench.model.owned_chunks(group)):
+        issue.spawn.append((start_cycle, base.release_op(group, seq, slot,
+                                                         bench.model.gen[slot])))
+    drains = []
+    limit = 200
+    while bench.model.drain_busy() or issue.spawn:
+        assert bench.cycle - start_cycle <= limit, "drain not done"
+        await issue.cycle()
+        if bench.model.drained > len(drains):
+            drains.append(bench.cycle)
+    releases = [cycle for cycle, op, *_ in issue.results if op["kind"] == OK_RELEASE]
+    steps = [b - a for a, b in zip(drains, drains[1:])]
+    dut._log.info("chunk releases issued at %s, entries released at %s, %d gaps",
+                  [c - start_cycle for c in releases], [c - start_cycle for c in drains],
+                  issue.granted)
+    assert len(drains) == 2 * len(chunks)
+    # First entry: release decided four cycles after issue, FIFO pop, then
+    # the row read within eight cycles and the entry within four more
+    assert drains[0] - releases[0] <= 4 + 1 + 8 + 4, f"first entry after {drains[0] - releases[0]}"
+    # Entries of one chunk four cycles apart, and one more step for the
+    # chunk slot between chunks
+    assert all(step <= 8 for step in steps), f"drainer steps {steps}"
+    assert sum(steps) <= 4 * (len(drains) - 1) + 4 * (len(chunks) - 1), f"drainer steps {steps}"
+    headers = [exp for _, op, exp, source in issue.results if source == "header"]
+    assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
+    issue.header = None
+    await issue.cycle()
+    await bench.settle()
+    await retire_chunks(bench, other)
+    await quiesce(bench)
