@@ -99,6 +99,7 @@ module sbr_alloc_formal
   logic         [  GEN_W-1:0] slot_gen           [CFG.SLOTS];
   logic                       release_valid;
   logic         [   SLOT_W:0] free_slots;
+  logic                       gap_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs for the tracker, the command engine and software, not looked at here
   logic                       a2t_valid;
@@ -176,7 +177,7 @@ module sbr_alloc_formal
       .idle_group     (idle_group),
       .free_slots     (free_slots),
       .gap_valid      (gap_valid),
-      .gap_ready      (gap_grant),
+      .gap_ready      (gap_ready),
       .status_rd_valid(1'b0),
       .status_rd_group('0),
       .status_rd_used (status_rd_used),
@@ -280,10 +281,7 @@ module sbr_alloc_formal
   always_comb begin
     map_row_t row;
     for (int r = 0; r < MapRows; r++) begin
-      row = map_row_t'(u_alloc.u_lookup.u_map_ram.mem[r]);
-      if (u_alloc.u_lookup.map_wb_valid && (32'(u_alloc.u_lookup.map_wb_addr) == r)) begin
-        row = u_alloc.u_lookup.map_wb_data;
-      end
+      row               = map_row_t'(u_alloc.u_lookup.u_map_ram.mem[r]);
       map_copy[2*r]     = row.copy0;
       map_copy[2*r+1]   = row.copy1;
       copy_swept[2*r]   = init_done || (32'(u_alloc.sweep_index) > r);
@@ -294,8 +292,8 @@ module sbr_alloc_formal
       usage_swept[g] = init_done || (32'(u_alloc.sweep_index) > g);
     end
     for (int i = 0; i < CFG.SLOTS; i++) begin
-      list_entry[i] = (i % 2 == 0) ? u_alloc.u_pool.u_free_list.g_bank[0].u_ram.mem[i/2] :
-          u_alloc.u_pool.u_free_list.g_bank[1].u_ram.mem[i/2];
+      list_entry[i] = i[0] ? u_alloc.u_pool.u_free_list.g_bank[1].u_ram.mem[i/2] :
+          u_alloc.u_pool.u_free_list.g_bank[0].u_ram.mem[i/2];
       list_live[i]  = 32'(SlotBits'(SlotBits'(i) - u_alloc.u_pool.u_free_list.rd_ptr)) <
           32'(u_alloc.u_pool.u_free_list.stored);
     end
@@ -400,12 +398,12 @@ module sbr_alloc_formal
   // Neighbour protocol
   // ==========================================================================
 
-  // Ops reach stage A two cycles apart once it is initialized. The command
-  // engine issues a flip, a free or a clear walk only for a draining or
-  // aborting group that holds no slot, and an abort walk only while the
-  // group is aborting. A replay names a chunk slot owned by its group or
-  // carries an old generation (neither the slot's nor the next), and a
-  // parking release
+  // An op can reach stage A in every cycle once it is initialized. The
+  // command engine issues a flip, a free or a clear walk only for a draining
+  // or aborting group that holds no slot, and an abort walk only while the
+  // group is aborting. A release carries the current generation only of an
+  // owned slot, and never the next one. A replay names a chunk slot owned by its group or carries an
+  // old generation (neither the slot's nor the next), and a parking release
   // names a slot held by an accepted replay of its group, once. An op that
   // breaks this becomes an idle cycle. The configuration copies are free
   // apart from the child count, which commands check.
@@ -428,8 +426,62 @@ module sbr_alloc_formal
   assign children_legal = (g2a_candidate.cfg0.children != '0) &&
       (32'(g2a_candidate.cfg0.children) <= Children) && (g2a_candidate.cfg1.children != '0) &&
       (32'(g2a_candidate.cfg1.children) <= Children);
+  // The command engine issues a flip, free or clear walk only after the
+  // used-zero report of an op that follows every header able to allocate, so
+  // no header of the group that read it ACTIVE is still in flight
+  logic                 active_hdr_valid [2];
+  logic [GroupBits-1:0] active_hdr_group [2];
+  logic                 active_hdr_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_hdr_valid <= '{default: 1'b0};
+    end else begin
+      active_hdr_valid[0] <= g2a_valid && (candidate.kind == OK_HDR) &&
+          (candidate_state == GS_ACTIVE);
+      active_hdr_valid[1] <= active_hdr_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    active_hdr_group[0] <= candidate_group;
+    active_hdr_group[1] <= active_hdr_group[0];
+  end
+
+  assign active_hdr_ahead = (active_hdr_valid[0] && (active_hdr_group[0] == candidate_group)) ||
+      (active_hdr_valid[1] && (active_hdr_group[1] == candidate_group));
   assign group_quiet = (candidate_state inside {GS_DRAINING, GS_ABORTING}) &&
-      (group_used[candidate_group] == '0);
+      (group_used[candidate_group] == '0) && !active_hdr_ahead;
+
+  // The tracker's RELEASING state and replay-pending bit keep a release or a
+  // replay of a slot out of the cycle right behind a release of that slot,
+  // and a replay out of the cycle right behind a replay of it, so no
+  // generation compare meets a write of the op one cycle ahead.
+  logic                  op_ahead_valid;
+  op_kind_e              op_ahead_kind;
+  logic     [SLOT_W-1:0] op_ahead_slot;
+  logic                  release_ahead;
+  logic                  replay_ahead;
+  logic                  gen_current;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_ahead_valid <= 1'b0;
+    end else begin
+      op_ahead_valid <= g2a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_ahead_kind <= g2a.op.kind;
+    op_ahead_slot <= g2a.op.target.slot;
+  end
+
+  assign release_ahead = op_ahead_valid && (op_ahead_kind == OK_RELEASE) &&
+      (op_ahead_slot == candidate.target.slot);
+  assign replay_ahead = op_ahead_valid && (op_ahead_kind == OK_REPLAY) &&
+      (op_ahead_slot == candidate.target.slot);
+  assign gen_current = slot_gen[candidate_slot] == candidate.target.gen;
 
   always_comb begin
     unique case (candidate.kind)
@@ -441,12 +493,14 @@ module sbr_alloc_formal
       end
       OK_RELEASE: begin
         op_legal = slot_in_range && (candidate.target.mark inside
-            {MARK_NONE, MARK_TIMEOUT, MARK_POISON, MARK_FRAMING, MARK_EXPIRED});
+            {MARK_NONE, MARK_TIMEOUT, MARK_POISON, MARK_FRAMING, MARK_EXPIRED}) &&
+            (slot_gen[candidate_slot] + 1'b1 != candidate.target.gen) &&
+            (owner_valid[candidate_slot] || !gen_current) && !release_ahead;
       end
       OK_REPLAY: begin
         op_legal = slot_in_range && (slot_gen[candidate_slot] + 1'b1 != candidate.target.gen) &&
             ((owner_valid[candidate_slot] && (owner_group(candidate_slot) == candidate_group)) ||
-            (slot_gen[candidate_slot] != candidate.target.gen));
+            !gen_current) && !release_ahead && !replay_ahead;
       end
       OK_PREL: begin
         op_legal = slot_in_range && held_open[candidate_slot] &&
@@ -471,8 +525,9 @@ module sbr_alloc_formal
     endcase
   end
 
-  // A gap granted to the drainer keeps the op cycles two and three cycles
-  // later empty, as op issue does
+  // A gap granted to the drainer is an issue cycle without an op, which
+  // reaches the read cycle of stage A three cycles later. Op issue grants
+  // only a gap that is asked for.
   logic       g2a_valid_q;
   logic       g2a_valid_q2;
   logic [2:0] gap_taken;
@@ -489,16 +544,17 @@ module sbr_alloc_formal
 `endif
 
   assign g2a_valid = g2a_request && op_legal && mode_legal && group_in_range && children_legal &&
-      !g2a_valid_q && init_done && !gap_taken[1] && !gap_taken[2];
+      init_done && !gap_taken[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_taken <= '0;
     end else begin
-      gap_taken <= {gap_taken[1:0], gap_valid && gap_grant};
+      gap_taken <= {gap_taken[1:0], gap_ready};
     end
   end
   assign g2a = g2a_candidate;
+  assign gap_ready = gap_grant && gap_valid;
   assign prel_issue = g2a_valid && (g2a.op.kind == OK_PREL);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -636,7 +692,8 @@ module sbr_alloc_formal
   logic list_heads;
   logic heads_ready;
 
-  assign list_heads = (!u_alloc.u_pool.u_free_list.pop || u_alloc.u_pool.u_free_list.head_valid) &&
+  assign list_heads =
+      (!u_alloc.u_pool.u_free_list.pop || u_alloc.u_pool.u_free_list.head_valid) &&
       (!u_alloc.u_pool.u_free_list.pop_second ||
        (u_alloc.u_pool.u_free_list.pop && u_alloc.u_pool.u_free_list.second_valid)) &&
       ((u_alloc.u_pool.u_free_list.fetch_q == '0) ||
@@ -755,25 +812,34 @@ module sbr_alloc_formal
       CFG.SLOTS;
 
   assign pipeline_state = (g2a_valid_q == u_alloc.u_lookup.dir_op) &&
-      (g2a_valid_q2 == u_alloc.dec_op) && !(u_alloc.u_lookup.dir_op && u_alloc.dec_op) &&
+      (g2a_valid_q2 == u_alloc.dec_op) && (op_ahead_valid == u_alloc.u_lookup.dir_op) &&
+      (!op_ahead_valid || ((op_ahead_kind == u_alloc.u_lookup.dir_op_q.kind) &&
+                           (op_ahead_slot == u_alloc.u_lookup.dir_op_q.target.slot))) &&
+      (active_hdr_valid[0] == (u_alloc.u_lookup.dir_op &&
+                               (u_alloc.u_lookup.dir_op_q.kind == OK_HDR) &&
+                               (u_alloc.u_lookup.dir_state == GS_ACTIVE))) &&
+      (!active_hdr_valid[0] ||
+       (active_hdr_group[0] == u_alloc.u_lookup.dir_group[GroupBits-1:0])) &&
+      (active_hdr_valid[1] == (u_alloc.dec_op && (u_alloc.op_q.kind == OK_HDR) &&
+                               (u_alloc.state_q == GS_ACTIVE))) &&
+      (!active_hdr_valid[1] || (active_hdr_group[1] == decide_group)) &&
       !(u_alloc.u_lookup.dir_op && u_alloc.u_lookup.dir_drain) &&
       !(u_alloc.dec_op && u_alloc.dec_drain) &&
-      !(u_alloc.u_lookup.map_wb_valid && u_alloc.dec_op) &&
-      !(u_alloc.u_park_dir.row_reading && (!current_valid || row_loaded)) &&
-      !(u_alloc.u_park_dir.row_reading && u_alloc.dec_op &&
-        (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) &&
+      !(u_alloc.u_park_dir.row_reading && ((u_alloc.dec_op &&
+        (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) || !current_valid ||
+        row_loaded)) &&
       (32'(u_alloc.sweep_index) <= SweepLen) &&
       (init_done == (32'(u_alloc.sweep_index) == SweepLen)) &&
       (init_done || ((owner_valid == '0) && (held_valid == '0) &&
                      (u_alloc.u_pool.u_free_list.hold_valid == '0) && !u_alloc.u_lookup.dir_op &&
                      !u_alloc.dec_op && !u_alloc.u_lookup.dir_drain && !u_alloc.dec_drain &&
                      !current_valid && (u_alloc.u_park_dir.u_drain_fifo.count == '0) &&
-                     !u_alloc.u_lookup.map_wb_valid && (32'(free_slots) == filled_slots)));
+                     !u_alloc.u_lookup.map_last_valid && (32'(free_slots) == filled_slots)));
 
   assign decide_dir_slot = (u_alloc.op_q.kind == OK_HDR) ? u_alloc.u_decide.own.slot : ref_slot;
   assign dir_ref = u_alloc.u_lookup.dir_op_q.target.slot[SlotBits-1:0];
 
-  logic [19:0] stage_terms;
+  logic [29:0] stage_terms;
   dir_row_t    dir_row_used;
 
   // Directory row that the decide cycle takes, from the RAM or the forward
@@ -786,7 +852,7 @@ module sbr_alloc_formal
       ((u_alloc.row.copy0 == map_copy[2*u_alloc.u_lookup.map_addr_q]) &&
        (u_alloc.row.copy1 == map_copy[2*u_alloc.u_lookup.map_addr_q+1]));
   assign stage_terms[1] =
-      !(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_HDR, OK_RELEASE, OK_REPLAY})) ||
+      !(u_alloc.existing || release_exec || (u_alloc.is_replay && u_alloc.ref_gen_match_q)) ||
       (dir_row_used == dir_mem[decide_dir_slot]);
   assign stage_terms[2] =
       !((u_alloc.dec_op &&
@@ -816,17 +882,76 @@ module sbr_alloc_formal
       (held_group[ref_slot] == decide_group));
   assign stage_terms[8] = ((held_valid | ~held_open) == '1);
 
+  // Ops in flight are of the kinds and commands the filter lets through
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic kind_legal(op_t stage_op);
+    return (stage_op.kind inside {OK_HDR, OK_ACK, OK_SENT, OK_POISON, OK_EXPIRE, OK_RELEASE,
+                                  OK_REPLAY, OK_PREL, OK_WALK}) ||
+        ((stage_op.kind == OK_CMD) && (stage_op.cmd.cmd != 3'd7));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stage_terms[29] = (!u_alloc.u_lookup.dir_op || kind_legal(
+      u_alloc.u_lookup.dir_op_q
+  )) && (!u_alloc.dec_op || kind_legal(
+      u_alloc.op_q
+  ));
+
+  // One parking release per held slot is in flight
+  assign stage_terms[28] = !(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_PREL) &&
+                             u_alloc.is_prel && (ref_slot == dir_ref));
+
+  // A release or replay in its directory cycle that carries the slot's
+  // generation names an owned slot, and the op one cycle ahead does not
+  // release that slot, nor replay it ahead of a replay
+  logic dir_ref_current;
+
+  assign dir_ref_current = u_alloc.u_lookup.dir_op &&
+      (u_alloc.u_lookup.dir_op_q.kind inside {OK_RELEASE, OK_REPLAY}) &&
+      (slot_gen[dir_ref] == u_alloc.u_lookup.dir_op_q.target.gen);
+  assign stage_terms[26] = !dir_ref_current || (owner_valid[dir_ref] &&
+      !(u_alloc.dec_op && (u_alloc.op_q.kind == OK_RELEASE) && (ref_slot == dir_ref)) &&
+      !(u_alloc.dec_op && (u_alloc.op_q.kind == OK_REPLAY) && (ref_slot == dir_ref) &&
+        (u_alloc.u_lookup.dir_op_q.kind == OK_REPLAY)));
+
   // Group of a drainer release in its directory cycle
   assign stage_terms[9] = !flight_entry_dir || (current_valid && row_loaded &&
       (u_alloc.u_lookup.dir_group[GroupBits-1:0] == current.group));
 
-  // Group state read by an op, still current in its directory cycle and, but
-  // for a command's own write, in its decide cycle
-  assign stage_terms[10] = (!u_alloc.u_lookup.dir_op ||
-      (u_alloc.u_lookup.dir_state ==
-       u_group_table.state_q[u_alloc.u_lookup.dir_group[GroupBits-1:0]])) &&
-      (!u_alloc.dec_op || (u_alloc.op_q.kind == OK_CMD) ||
-       (u_alloc.state_q == u_group_table.state_q[decide_group]));
+  // Group state read by an op, still current in its directory cycle but for
+  // a command's own write, and in its decide cycle but for that write and
+  // one by a command one cycle behind
+  logic dir_state_write;
+  logic dec_state_write;
+
+  function automatic group_state_e written_state(cmd_op_e cmd);
+    unique case (cmd)
+      CO_CREATE, CO_FLIP:   return GS_ACTIVE;
+      CO_MODIFY, CO_RETIRE: return GS_DRAINING;
+      CO_ABORT:             return GS_ABORTING;
+      default:              return GS_FREE;
+    endcase
+  endfunction
+
+  assign dir_state_write = u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_CMD) &&
+      (u_alloc.u_lookup.dir_cmd_status == ST_OK) && (u_alloc.u_lookup.dir_op_q.cmd.cmd != CO_QUOTA);
+  assign dec_state_write = u_alloc.dec_op && (u_alloc.op_q.kind == OK_CMD) &&
+      (u_alloc.cmd_status == ST_OK) && (u_alloc.op_q.cmd.cmd != CO_QUOTA);
+  assign stage_terms[10] = (!((u_alloc.u_lookup.dir_op && !dir_state_write) ||
+                              u_alloc.u_lookup.dir_drain) ||
+                            (u_alloc.u_lookup.dir_state ==
+                             u_group_table.state_q[u_alloc.u_lookup.dir_group[GroupBits-1:0]])) &&
+      (!dir_state_write ||
+       (u_group_table.state_q[u_alloc.u_lookup.dir_group[GroupBits-1:0]] ==
+        written_state(
+      u_alloc.u_lookup.dir_op_q.cmd.cmd
+  ))) && (!((u_alloc.dec_op && !dec_state_write) || u_alloc.dec_drain) ||
+          (u_alloc.state_q == u_group_table.state_q[decide_group]) ||
+          (dir_state_write && (u_alloc.u_lookup.dir_group == u_alloc.group_q))) &&
+      (!dec_state_write || (dir_state_write && (u_alloc.u_lookup.dir_group == u_alloc.group_q)) ||
+       (u_group_table.state_q[decide_group] == written_state(
+      u_alloc.op_q.cmd.cmd
+  )));
 
   // Group of an op as registered with it in each stage
   assign stage_terms[11] = (!u_alloc.u_lookup.dir_op ||
@@ -853,9 +978,22 @@ module sbr_alloc_formal
       u_alloc.op_q
   )) || (group_used[decide_group] == '0));
 
+  // and found it DRAINING or ABORTING
+  assign stage_terms[27] = (!(u_alloc.u_lookup.dir_op && needs_quiet(
+      u_alloc.u_lookup.dir_op_q
+  )) || (u_alloc.u_lookup.dir_state inside {GS_DRAINING, GS_ABORTING})) &&
+      (!(u_alloc.dec_op && needs_quiet(
+      u_alloc.op_q
+  )) || (u_alloc.state_q inside {GS_DRAINING, GS_ABORTING}));
+
   // Group registers stay below GROUPS, and the forwarded used count is the
   // one just written
-  assign stage_terms[13] = (32'(u_alloc.u_lookup.dir_group) < CFG.GROUPS) &&
+  assign stage_terms[13] = (!(u_alloc.u_lookup.dir_op &&
+        (u_alloc.u_lookup.dir_op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL})) ||
+       (32'(u_alloc.u_lookup.dir_op_q.target.slot) < CFG.SLOTS)) &&
+      (!(u_alloc.dec_op && (u_alloc.op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL})) ||
+       (32'(u_alloc.op_q.target.slot) < CFG.SLOTS)) &&
+      (32'(u_alloc.u_lookup.dir_group) < CFG.GROUPS) &&
       (32'(u_alloc.group_q) < CFG.GROUPS) && (32'(u_alloc.u_pool.usage_fwd_group) < CFG.GROUPS) &&
       (!u_alloc.u_pool.usage_fwd_valid ||
        (u_alloc.u_pool.usage_fwd == usage_row[u_alloc.u_pool.usage_fwd_group[GroupBits-1:0]]));
@@ -864,23 +1002,43 @@ module sbr_alloc_formal
   assign stage_terms[14] = !stale_release_decide ||
       (u_alloc.dec_op && (u_alloc.op_q.kind == OK_RELEASE) && !u_alloc.ref_gen_match_q);
 
-  // A command in its decide cycle that read its group FREE finds it empty,
-  // although its own write may already have changed the state
-  assign stage_terms[15] = !(u_alloc.dec_op && (u_alloc.state_q == GS_FREE)) ||
-      (group_used[decide_group] == '0);
+  // An op that read its group FREE finds it empty in its directory and
+  // decide cycles, although a write since may have changed the state
+  assign stage_terms[15] = (!(u_alloc.dec_op && (u_alloc.state_q == GS_FREE)) ||
+                            (group_used[decide_group] == '0)) &&
+      (!(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_state == GS_FREE)) ||
+       (group_used[u_alloc.u_lookup.dir_group[GroupBits-1:0]] == '0));
 
-  // A create passed in its directory cycle read its group FREE
+  // Two ops of one group one cycle apart read the same state unless the op
+  // ahead is a command, which writes it in its read cycle
+  assign stage_terms[25] = !((u_alloc.dec_op || u_alloc.dec_drain) &&
+                             (u_alloc.u_lookup.dir_op || u_alloc.u_lookup.dir_drain) &&
+                             (u_alloc.group_q == u_alloc.u_lookup.dir_group) &&
+                             !dec_state_write) ||
+      (u_alloc.u_lookup.dir_state == u_alloc.state_q);
+
+  // A create passed in its read cycle found its group FREE
   assign stage_terms[16] = !u_alloc.u_decide.usage_clear || (u_alloc.state_q == GS_FREE);
+  assign stage_terms[24] = !(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_CMD) &&
+                             (u_alloc.u_lookup.dir_op_q.cmd.cmd == CO_CREATE) &&
+                             (u_alloc.u_lookup.dir_cmd_status == ST_OK)) ||
+      (u_alloc.u_lookup.dir_state == GS_FREE);
 
   // A generation check passed in the directory cycle still holds
   assign stage_terms[17] = !(u_alloc.dec_op &&
       (u_alloc.op_q.kind inside {OK_RELEASE, OK_REPLAY, OK_PREL}) && u_alloc.ref_gen_match_q) ||
       (slot_gen[ref_slot] == u_alloc.op_q.target.gen);
 
-  // Map RAM output of the op in its directory cycle
+  // Map RAM output of the op in its directory cycle, which misses only the
+  // write of the op two cycles ahead, and the forwarded row
   assign stage_terms[18] =
       !(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind inside {OK_HDR, OK_RELEASE, OK_WALK})) ||
-      (u_alloc.u_lookup.map_rdata == u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr]);
+      ((u_alloc.u_lookup.dir_row ==
+        u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr]) &&
+       ((u_alloc.u_lookup.map_last_valid &&
+         (u_alloc.u_lookup.map_last_addr == u_alloc.u_lookup.dir_map_addr)) ||
+        (u_alloc.u_lookup.map_rdata ==
+         u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.dir_map_addr])));
 
   // A header that passed its group checks found the group ACTIVE or DRAINING
   assign stage_terms[19] = (!(u_alloc.u_lookup.dir_op && (u_alloc.u_lookup.dir_op_q.kind == OK_HDR) &&
@@ -889,7 +1047,55 @@ module sbr_alloc_formal
       (!(u_alloc.dec_op && (u_alloc.op_q.kind == OK_HDR) && (u_alloc.hdr_drop_q == DROP_NONE)) ||
        (u_alloc.state_q inside {GS_ACTIVE, GS_DRAINING}));
 
+  // The last map write is in the RAM, and it is the write of the op one
+  // cycle ahead that the decide cycle lays over its row
+  assign stage_terms[20] = !u_alloc.u_lookup.map_last_valid ||
+      ((u_alloc.u_lookup.map_last_row ==
+        u_alloc.u_lookup.u_map_ram.mem[u_alloc.u_lookup.map_last_addr]) &&
+       (32'(u_alloc.u_lookup.map_last_addr) < MapRows));
+  assign stage_terms[21] = !(u_alloc.dec_op && u_alloc.u_lookup.map_last_valid) ||
+      (u_alloc.u_lookup.map_near_q ==
+       (u_alloc.u_lookup.map_last_addr == u_alloc.u_lookup.map_addr_q));
+
+  // The last directory write is in the RAM, and a row read misses only a
+  // write made in its own cycle
+  assign stage_terms[22] = !u_alloc.u_park_dir.written_q ||
+      (u_alloc.u_park_dir.written_row_q == dir_mem[u_alloc.u_park_dir.written_slot_q]);
+  assign stage_terms[23] = !u_alloc.u_park_dir.read_q ||
+      (u_alloc.u_park_dir.written_q &&
+       (u_alloc.u_park_dir.written_slot_q == u_alloc.u_park_dir.read_slot_q)) ||
+      (u_alloc.u_park_dir.ram_row == dir_mem[u_alloc.u_park_dir.read_slot_q]);
+
   assign stage_rows = &stage_terms;
+
+  // Decisions of the op one cycle ahead
+  logic                alloc_q;
+  logic [ GROUP_W-1:0] alloc_group_q;
+  logic [   SEQ_W-1:0] alloc_seq_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the covers only
+  logic                open_park_q;
+  logic                replay_take_q;
+  logic [SlotBits-1:0] replay_chunk_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q       <= 1'b0;
+      open_park_q   <= 1'b0;
+      replay_take_q <= 1'b0;
+    end else begin
+      alloc_q       <= alloc;
+      open_park_q   <= alloc && open_park;
+      replay_take_q <= replay_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    replay_chunk_q <= ref_slot;
+    alloc_group_q  <= u_alloc.op_q.group;
+    alloc_seq_q    <= u_alloc.op_q.hdr.seq;
+  end
 
 `ifdef SBR_FORMAL_NORMAL
   // Without the child-order bit no chunk is ordered, so nothing is parked,
@@ -991,13 +1197,19 @@ module sbr_alloc_formal
              (u_alloc.u_decide.drop == DROP_NO_SLOT));
       c_abort_walk_owned : cover (u_alloc.u_decide.walk_owned);
       c_flip_after_use :
-      cover (grp_wr_valid && (u_alloc.u_lookup.dir_op_q.cmd.cmd == CO_FLIP) &&
-             (released_once != '0));
+      cover (grp_wr_valid && (g2a.op.cmd.cmd == CO_FLIP) && (released_once != '0));
       c_park : cover (u_alloc.park_take);
       c_replay : cover (replay_take);
       c_prel : cover (prel_exec);
       c_drain_entry : cover (flight_entry_dec);
       c_drain_chunk : cover (flight_chunk_dec);
+      c_alloc_pair : cover (alloc && alloc_q);
+      c_open_park_pair : cover (alloc && open_park && open_park_q);
+      c_first_again :
+      cover (alloc_q && u_alloc.u_decide.is_hdr && (u_alloc.op_q.group == alloc_group_q) &&
+             (u_alloc.op_q.hdr.seq == alloc_seq_q));
+      c_header_behind_replay :
+      cover (replay_take_q && u_alloc.existing && (u_alloc.chunk_slot == replay_chunk_q));
     end
   end
 

@@ -2,6 +2,7 @@
 # test_slot_alloc.py : builds and runs the stage A testbench
 # ============================================================================
 
+import os
 from pathlib import Path
 
 import pytest
@@ -15,14 +16,19 @@ BUILDS = {
 }
 
 
-def run_bench(name, module, folder):
+# Tests named cycle_ drive an op in every cycle themselves and run with the
+# others at one op per cycle on the small build
+ONE_PER_TWO = r"^(?!(.*\.)?cycle_)"
+
+
+def run(name, module, spacing, test_filter=None):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     here = Path(__file__).resolve().parent
     root = here.parents[2]
     rtl = root / "rtl"
-    build = root / "build" / folder / name
+    build = root / "build" / "alloc" / name
     defines = BUILDS[name]
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
@@ -43,8 +49,9 @@ def run_bench(name, module, folder):
         hdl_toplevel="tb_slot_alloc",
         build_dir=build,
         test_dir=here,
-        extra_env={"SBR_ALLOC_PARAMS": params},
-        results_xml=str(build / "results.xml"),
+        extra_env={"SBR_ALLOC_PARAMS": params, "SBR_ALLOC_SPACING": str(spacing)},
+        results_xml=str(build / f"results_{module}_{spacing}.xml"),
+        test_filter=os.environ.get("SBR_ALLOC_FILTER", test_filter),
     )
     total, failed = cocotb_runner.get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} tests failed"
@@ -52,10 +59,14 @@ def run_bench(name, module, folder):
 
 @pytest.mark.parametrize("name", sorted(BUILDS))
 def test_slot_alloc(name):
-    run_bench(name, "tb_slot_alloc", "alloc")
+    run(name, "tb_slot_alloc", 2, ONE_PER_TWO)
+
+
+def test_slot_alloc_cycle():
+    run("small", "tb_slot_alloc", 1)
 
 
 # Child-order cases of the pipeline model at one op per cycle
 @pytest.mark.parametrize("name", sorted(BUILDS))
 def test_slot_alloc_child_cycle(name):
-    run_bench(name, "tb_slot_alloc_cycle", "alloc_cycle")
+    run(name, "tb_slot_alloc_cycle", 1)
