@@ -27,6 +27,7 @@ module sbr_alloc_decide
     input logic                       dec_op,
     input logic                       dec_drain,
     input logic                       dec_drain_entry,
+    input logic                       dec_drain_second,
     input sbr_pkg::op_t               op_q,
     input logic         [GROUP_W-1:0] group_q,
     input group_cfg_t                 cfg_q,
@@ -72,6 +73,7 @@ module sbr_alloc_decide
     output logic                  release_exec,
     output logic                  prel_exec,
     output logic                  drain_release,
+    output logic                  drain_second_release,
     output logic                  is_prel,
     output logic                  replay_take,
     output logic                  count_up,
@@ -238,10 +240,11 @@ module sbr_alloc_decide
       (own.slot == ref_slot);
   assign prel_exec = is_prel && ref_gen_match_q;
   assign drain_release = dec_drain && dec_drain_entry;
+  assign drain_second_release = drain_release && dec_drain_second;
   assign walk_owned = is_walk && (op_q.cmd.walk == WALK_ABORT) && (own.state == CP_OWNED);
   assign walk_clear = is_walk && (op_q.cmd.walk == WALK_CLEAR);
   assign count_down = release_exec || prel_exec || drain_release;
-  assign became_idle = count_down && (usage.used == QUOTA_W'(1)) &&
+  assign became_idle = count_down && (usage.used == (drain_second_release ? QUOTA_W'(2) : QUOTA_W'(1))) &&
       (state_q inside {GS_DRAINING, GS_ABORTING});
 
   // ==========================================================================
@@ -344,7 +347,7 @@ module sbr_alloc_decide
     end else if (count_up) begin
       usage_next.used = usage.used + ((open_park && alloc) ? QUOTA_W'(2) : QUOTA_W'(1));
     end else if (count_down) begin
-      usage_next.used = usage.used - 1'b1;
+      usage_next.used = usage.used - (drain_second_release ? QUOTA_W'(2) : QUOTA_W'(1));
     end
     if (quota_write) begin
       usage_next.quota = op_q.cmd.quota;
@@ -460,7 +463,8 @@ module sbr_alloc_decide
       release_exec |-> slot_gen[ref_slot] == op_q.target.gen);
 
   a_used_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count_down |-> usage.used != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_down |-> 32'(usage.used) >= 1 + 32'(drain_second_release));
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,6 +38,8 @@ module sbr_alloc_lookup
     input  logic                 drain_valid,
     input  logic                 drain_entry,
     input  logic [ SlotBits-1:0] drain_slot,
+    input  logic                 drain_second,
+    input  logic [ SlotBits-1:0] drain_second_slot,
     input  logic [GroupBits-1:0] drain_group,
     output logic                 drain_issue,
 
@@ -63,6 +65,8 @@ module sbr_alloc_lookup
     output logic                        dec_drain,
     output logic                        dec_drain_entry,
     output logic         [SlotBits-1:0] dec_drain_slot,
+    output logic                        dec_drain_second,
+    output logic         [SlotBits-1:0] dec_drain_second_slot,
     output sbr_pkg::op_t                op_q,
     output logic         [ GROUP_W-1:0] group_q,
     output group_cfg_t                  cfg_q,
@@ -226,6 +230,8 @@ module sbr_alloc_lookup
   logic                        dir_drain;
   logic                        dir_drain_entry;
   logic         [SlotBits-1:0] dir_drain_slot;
+  logic                        dir_drain_second;
+  logic         [SlotBits-1:0] dir_drain_second_slot;
   sbr_pkg::op_t                dir_op_q;
   logic         [ GROUP_W-1:0] dir_group;
   group_cfg_t                  dir_cfg;
@@ -240,21 +246,23 @@ module sbr_alloc_lookup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dir_op          <= 1'b0;
-      dir_drain       <= 1'b0;
-      dir_drain_entry <= 1'b0;
-      dir_drain_slot  <= '0;
-      dir_op_q        <= '0;
-      dir_group       <= '0;
-      dir_cfg         <= '0;
-      dir_state       <= GS_FREE;
-      dir_cmd_status  <= ST_OK;
-      dir_copy        <= 1'b0;
-      dir_lap         <= '0;
-      dir_map_addr    <= '0;
-      dir_hdr_drop    <= DROP_NONE;
-      dir_table_valid <= 1'b0;
-      dir_table_age   <= '0;
+      dir_op                <= 1'b0;
+      dir_drain             <= 1'b0;
+      dir_drain_entry       <= 1'b0;
+      dir_drain_slot        <= '0;
+      dir_drain_second      <= 1'b0;
+      dir_drain_second_slot <= '0;
+      dir_op_q              <= '0;
+      dir_group             <= '0;
+      dir_cfg               <= '0;
+      dir_state             <= GS_FREE;
+      dir_cmd_status        <= ST_OK;
+      dir_copy              <= 1'b0;
+      dir_lap               <= '0;
+      dir_map_addr          <= '0;
+      dir_hdr_drop          <= DROP_NONE;
+      dir_table_valid       <= 1'b0;
+      dir_table_age         <= '0;
     end else begin
       dir_op    <= g2a_valid;
       dir_drain <= drain_issue;
@@ -263,8 +271,10 @@ module sbr_alloc_lookup
         dir_state <= state_now;
       end
       if (drain_issue) begin
-        dir_drain_entry <= drain_entry;
-        dir_drain_slot  <= drain_slot;
+        dir_drain_entry       <= drain_entry;
+        dir_drain_slot        <= drain_slot;
+        dir_drain_second      <= drain_entry && drain_second;
+        dir_drain_second_slot <= drain_second_slot;
       end
       // Loaded in every cycle, so that the op valid, which also selects the
       // group state read for the command checks, drives no wide enable
@@ -312,14 +322,15 @@ module sbr_alloc_lookup
       (dir_drain && dir_drain_entry);
   assign usage_read_group = dir_group[GroupBits-1:0];
 
-  // Generation of the referenced slot. The only write that can meet it here
-  // is the drainer's in the decide cycle, on a parked slot.
+  // Generation of the referenced slot. The only writes that can meet it
+  // here are the drainer's in the decide cycle, on parked slots.
   logic [SlotBits-1:0] dir_ref_slot;
   logic                dir_gen_match;
 
   assign dir_ref_slot = dir_op_q.target.slot[SlotBits-1:0];
   assign dir_gen_match = (slot_gen[dir_ref_slot] == dir_op_q.target.gen) &&
-      !(dec_drain && dec_drain_entry && (dec_drain_slot == dir_ref_slot));
+      !(dec_drain && dec_drain_entry && (dec_drain_slot == dir_ref_slot)) &&
+      !(dec_drain && dec_drain_second && (dec_drain_second_slot == dir_ref_slot));
 
   // ==========================================================================
   // Newest chunk at the window position
@@ -406,27 +417,29 @@ module sbr_alloc_lookup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_op          <= 1'b0;
-      dec_drain       <= 1'b0;
-      dec_drain_entry <= 1'b0;
-      dec_drain_slot  <= '0;
-      op_q            <= '0;
-      group_q         <= '0;
-      cfg_q           <= '0;
-      state_q         <= GS_FREE;
-      copy_q          <= 1'b0;
-      lap_q           <= '0;
-      map_addr_q      <= '0;
-      row_q           <= '0;
-      map_near_q      <= 1'b0;
-      hdr_drop_q      <= DROP_NONE;
-      ref_gen_match_q <= 1'b0;
-      cmd_status      <= ST_OK;
-      newest_valid_q  <= 1'b0;
-      newest_age_q    <= '0;
-      near_group_q    <= 1'b0;
-      near_pos_q      <= 1'b0;
-      near_age_q      <= '0;
+      dec_op                <= 1'b0;
+      dec_drain             <= 1'b0;
+      dec_drain_entry       <= 1'b0;
+      dec_drain_slot        <= '0;
+      dec_drain_second      <= 1'b0;
+      dec_drain_second_slot <= '0;
+      op_q                  <= '0;
+      group_q               <= '0;
+      cfg_q                 <= '0;
+      state_q               <= GS_FREE;
+      copy_q                <= 1'b0;
+      lap_q                 <= '0;
+      map_addr_q            <= '0;
+      row_q                 <= '0;
+      map_near_q            <= 1'b0;
+      hdr_drop_q            <= DROP_NONE;
+      ref_gen_match_q       <= 1'b0;
+      cmd_status            <= ST_OK;
+      newest_valid_q        <= 1'b0;
+      newest_age_q          <= '0;
+      near_group_q          <= 1'b0;
+      near_pos_q            <= 1'b0;
+      near_age_q            <= '0;
     end else begin
       dec_op    <= dir_op;
       dec_drain <= dir_drain;
@@ -435,8 +448,10 @@ module sbr_alloc_lookup
         state_q <= dir_state;
       end
       if (dir_drain) begin
-        dec_drain_entry <= dir_drain_entry;
-        dec_drain_slot  <= dir_drain_slot;
+        dec_drain_entry       <= dir_drain_entry;
+        dec_drain_slot        <= dir_drain_slot;
+        dec_drain_second      <= dir_drain_second;
+        dec_drain_second_slot <= dir_drain_second_slot;
       end
       if (dir_op) begin
         op_q            <= dir_op_q;
@@ -548,6 +563,10 @@ module sbr_alloc_lookup
 
   a_one_in_decide :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_op && dec_drain));
+
+  a_drain_two_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_drain && dec_drain_second |-> dec_drain_entry && (dec_drain_second_slot != dec_drain_slot));
 
   // The directory cycle sees every write but that of the op in decide
   a_map_dir_forward :

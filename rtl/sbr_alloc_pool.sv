@@ -28,9 +28,11 @@ module sbr_alloc_pool
     input  logic                release_drains,
     input  logic                prel_exec,
     input  logic                drain_release,
+    input  logic                drain_second_release,
     input  logic                dec_drain,
     input  logic                dec_drain_entry,
     input  logic [SlotBits-1:0] dec_drain_slot,
+    input  logic [SlotBits-1:0] dec_drain_second_slot,
     input  logic [SlotBits-1:0] ref_slot,
     input  logic [   GEN_W-1:0] ref_gen,
     output logic                head_valid,
@@ -81,19 +83,21 @@ module sbr_alloc_pool
   sbr_free_list #(
       .CFG(CFG)
   ) u_free_list (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fill_valid   (sweeping && (32'(sweep_index) < CFG.SLOTS)),
-      .fill_slot    (SlotBits'(sweep_index)),
-      .release_valid(to_free),
-      .release_slot (to_free_slot),
-      .pop          (count_up),
-      .pop_second   (alloc && open_park),
-      .head_valid   (head_valid),
-      .head_slot    (head_slot),
-      .second_valid (second_valid),
-      .second_slot  (second_slot),
-      .available    (available)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fill_valid          (sweeping && (32'(sweep_index) < CFG.SLOTS)),
+      .fill_slot           (SlotBits'(sweep_index)),
+      .release_valid       (to_free),
+      .release_slot        (to_free_slot),
+      .release_second_valid(drain_second_release),
+      .release_second_slot (dec_drain_second_slot),
+      .pop                 (count_up),
+      .pop_second          (alloc && open_park),
+      .head_valid          (head_valid),
+      .head_slot           (head_slot),
+      .second_valid        (second_valid),
+      .second_slot         (second_slot),
+      .available           (available)
   );
 
   assign free_slots = (SLOT_W + 1)'(available);
@@ -101,16 +105,22 @@ module sbr_alloc_pool
   // New generations come from registered values only: the free-list heads
   // for an allocation or park, the reference for a release, whose
   // generation matched the slot's in the directory cycle, and the drainer's
-  // parked slot.
+  // parked slots. The drainer's second slot shares the write of the opening
+  // park's second head, because a drainer step has no op.
   logic                gen_bump;
   logic [SlotBits-1:0] gen_slot;
   logic [   GEN_W-1:0] gen_next;
   logic                gen_second_bump;
+  logic [SlotBits-1:0] gen_second_slot;
+  logic [   GEN_W-1:0] gen_second_value;
 
   assign gen_bump = count_up || release_exec || prel_exec || drain_release;
   assign gen_head_next = slot_gen[head_slot] + 1'b1;
   assign gen_second_next = slot_gen[second_slot] + 1'b1;
-  assign gen_second_bump = alloc && open_park;
+  assign gen_second_bump = (alloc && open_park) || drain_second_release;
+  assign gen_second_slot = drain_second_release ? dec_drain_second_slot : second_slot;
+  assign gen_second_value = drain_second_release ? slot_gen[dec_drain_second_slot] + 1'b1 :
+      gen_second_next;
 
   always_comb begin
     gen_slot = ref_slot;
@@ -134,7 +144,7 @@ module sbr_alloc_pool
         slot_gen[gen_slot] <= gen_next;
       end
       if (gen_second_bump) begin
-        slot_gen[second_slot] <= gen_second_next;
+        slot_gen[gen_second_slot] <= gen_second_value;
       end
     end
   end
@@ -295,12 +305,16 @@ module sbr_alloc_pool
       if (dec_drain) begin
         shadow[dec_drain_slot] <= SH_FREE;
       end
+      if (drain_second_release) begin
+        shadow[dec_drain_second_slot] <= SH_FREE;
+      end
       owned_count <= owned_count + 32'(alloc) - 32'(release_exec);
       parked_count <= parked_count + 32'(alloc && open_park) + 32'(park_take) -
-          32'(replay_take) - 32'(drain_release);
+          32'(replay_take) - 32'(drain_release) - 32'(drain_second_release);
       replay_count <= replay_count + 32'(replay_take) - 32'(prel_exec);
       drain_count <= drain_count + 32'(release_exec && release_drains) - 32'(chunk_drained);
-      free_count <= free_count + 32'(to_free) - 32'(count_up) - 32'(alloc && open_park);
+      free_count <= free_count + 32'(to_free) + 32'(drain_second_release) - 32'(count_up) -
+          32'(alloc && open_park);
       if (usage_write && !sweeping) begin
         used_total <= used_total + int'(usage_next.used) - int'(usage.used);
       end
@@ -340,6 +354,15 @@ module sbr_alloc_pool
   a_drain_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_release |-> shadow[dec_drain_slot] == SH_PARKED);
+
+  a_drain_second_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_second_release |-> drain_release && (dec_drain_second_slot != dec_drain_slot) &&
+      (shadow[dec_drain_second_slot] == SH_PARKED));
+
+  a_drain_second_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_second_release |-> !(alloc || park_take || release_exec || prel_exec));
 
   a_drain_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,6 +48,8 @@ module sbr_park_dir
     output logic                         drain_valid,
     output logic                         drain_entry,
     output logic        [  SlotBits-1:0] drain_slot,
+    output logic                         drain_second,
+    output logic        [  SlotBits-1:0] drain_second_slot,
     output logic        [ GroupBits-1:0] drain_group,
     input  logic                         drain_issue
 );
@@ -262,32 +264,50 @@ module sbr_park_dir
   logic       [ Children-1:0]               left;
   logic       [ Children-1:0][SlotBits-1:0] left_slot;
   logic       [  CursorW-1:0]               left_count;
+  logic       [ Children-1:0]               left_rest;
   logic       [ChildBits-1:0]               pick;
+  logic       [ChildBits-1:0]               pick_second;
   logic                                     step;
   logic                                     chunk_done;
 
+  // First two parked entries of the row
   always_comb begin
-    pick = '0;
+    logic below;
+    below = 1'b0;
+    for (int i = 0; i < Children; i++) begin
+      left_rest[i] = left[i] && below;
+      below = below || left[i];
+    end
+  end
+
+  always_comb begin
+    pick        = '0;
+    pick_second = '0;
     for (int i = Children - 1; i >= 0; i--) begin
       if (left[i]) begin
         pick = ChildBits'(i);
       end
+      if (left_rest[i]) begin
+        pick_second = ChildBits'(i);
+      end
     end
   end
 
-  assign drain_valid = current_valid && row_loaded;
-  assign drain_entry = (left != '0);
-  assign drain_slot  = drain_entry ? left_slot[pick] : current.slot;
-  assign drain_group = current.group;
+  assign drain_valid       = current_valid && row_loaded;
+  assign drain_entry       = (left != '0);
+  assign drain_slot        = drain_entry ? left_slot[pick] : current.slot;
+  assign drain_second      = (32'(left_count) >= 2);
+  assign drain_second_slot = left_slot[pick_second];
+  assign drain_group       = current.group;
 
-  assign step        = drain_valid && drain_issue;
-  assign chunk_done  = step && !drain_entry;
+  assign step              = drain_valid && drain_issue;
+  assign chunk_done        = step && !drain_entry;
 
   // The next chunk is taken in the step that frees the last one. That step
   // had no op in its read cycle, so the directory read port is free for the
   // new row in the next cycle.
-  assign fifo_pop    = !fifo_empty && (!current_valid || chunk_done);
-  assign drain_read  = current_valid && !row_loaded && !row_reading && !op_read;
+  assign fifo_pop          = !fifo_empty && (!current_valid || chunk_done);
+  assign drain_read        = current_valid && !row_loaded && !row_reading && !op_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,7 +326,10 @@ module sbr_park_dir
       end
       if (step && drain_entry) begin
         left[pick] <= 1'b0;
-        left_count <= left_count - 1'b1;
+        if (drain_second) begin
+          left[pick_second] <= 1'b0;
+        end
+        left_count <= left_count - (drain_second ? CursorW'(2) : CursorW'(1));
       end
       if (chunk_done) begin
         current_valid <= 1'b0;
@@ -347,12 +370,12 @@ module sbr_park_dir
   assign drainer_idle = !current_valid && fifo_empty;
   assign in_flight = 3'(gap_flight[0]) + 3'(gap_flight[1]) + 3'(gap_flight[2]);
 
-  // Row read and first entry of a chunk not yet read, then one entry per
-  // parked slot and the chunk slot itself
+  // Row read and first step of a chunk not yet read, then one step per two
+  // parked slots and the chunk slot itself
   always_comb begin
     steps_left = 0;
     if (current_valid) begin
-      steps_left = row_loaded ? 32'(left_count) + 1 : 2;
+      steps_left = row_loaded ? ((32'(left_count) + 1) >> 1) + 1 : 2;
     end
     if (!fifo_empty) begin
       steps_left = steps_left + (current_valid ? 1 : 2);
@@ -448,10 +471,12 @@ module sbr_park_dir
   // Op issue grants a requested gap within GapWait cycles. The row is read
   // at most two cycles of detection, one wait and four cycles of pipeline
   // after the pop, and every later step follows within one wait, because
-  // the gaps in flight never fall behind the steps left.
+  // the gaps in flight never fall behind the steps left. A step releases
+  // two entries, so a chunk takes half its entries, rounded up, plus one.
   localparam int GapWait = 8;
   localparam int RowReadBound = 2 + GapWait + 4;
-  localparam int ChunkDrainBound = RowReadBound + (Children + 1) * (GapWait + 1);
+  localparam int ChunkSteps = (Children + 1) / 2 + 1;
+  localparam int ChunkDrainBound = RowReadBound + ChunkSteps * (GapWait + 1);
 
   logic        [CFG.SLOTS-1:0] in_drain;
   int unsigned                 drain_age;
@@ -574,7 +599,22 @@ module sbr_park_dir
 
   a_drain_known :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !$isunknown(
-      {drain_entry, drain_slot}
+      {drain_entry, drain_slot, drain_second}
+  ));
+
+  // The second entry of a step is another parked child of the row, above the
+  // first, and never the same slot
+  a_drain_second_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && drain_second |-> drain_entry && left[pick_second] && (pick_second > pick));
+
+  a_drain_second_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && drain_second |-> drain_second_slot != drain_slot);
+
+  a_drain_second_known :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid && drain_second |-> !$isunknown(
+      drain_second_slot
   ));
 `endif
 

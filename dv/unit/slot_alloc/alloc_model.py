@@ -181,9 +181,10 @@ class AllocModel:
     def advance(self, until):
         """Runs the drainer through read cycle `until` (ops enter the read
         cycle two cycles after issue). A drainer release entering the read
-        cycle at x acts as an op issued at x - 2. The row is read in a cycle
-        in which no op reads the directory, and the next chunk is taken in
-        the step that frees the last one."""
+        cycle at x acts as an op issued at x - 2 and frees the first two
+        parked entries of the row, lowest child first. The row is read in a
+        cycle in which no op reads the directory, and the next chunk is taken
+        in the step that frees the last one."""
         while self.advanced < until:
             x = self.advanced + 1
             self.advanced = x
@@ -198,8 +199,9 @@ class AllocModel:
             if issue:
                 chunk, group = current
                 if self.drain_left:
-                    _, slot = self.drain_left.pop(0)
-                    self.drain_release(x, slot, group)
+                    for _, slot in self.drain_left[:2]:
+                        self.drain_release(x, slot, group)
+                    del self.drain_left[:2]
                 else:
                     self.settle(x - 2)
                     self.held.append((x - 2 + self.quarantine, chunk))

@@ -252,7 +252,7 @@ async def c9_abort_drains_under_full_traffic(dut):
              for pos in range(max_window) for copy in (0, 1)]
     issue.background.extend(walks)
     start_cycle = bench.cycle
-    bound = 14 * max_window + 44 + 4 * parked + 10 * chunks
+    bound = 14 * max_window + 44 + 2 * parked + 10 * chunks
     idle = None
     drains = []
     chunk_of = {slot: seq for slot, _, seq in bench.model.owned_chunks(group)}
@@ -269,7 +269,7 @@ async def c9_abort_drains_under_full_traffic(dut):
                 issue.spawn.append((bench.cycle + SPAWN_DELAY, release))
         if int(dut.idle_valid.value) and int(dut.idle_group.value) == group:
             idle = bench.cycle
-        if bench.model.drained > len(drains):
+        while bench.model.drained > len(drains):
             drains.append(bench.cycle)
         assert bench.model.groups[group].state == GS_ABORTING
     elapsed = bench.cycle - start_cycle
@@ -334,7 +334,7 @@ async def c9_drain_rate_under_full_traffic(dut):
     while bench.model.drain_busy() or issue.spawn:
         assert bench.cycle - start_cycle <= limit, "drain not done"
         await issue.cycle()
-        if bench.model.drained > len(drains):
+        while bench.model.drained > len(drains):
             drains.append(bench.cycle)
     releases = [cycle for cycle, op, *_ in issue.results if op["kind"] == OK_RELEASE]
     steps = [b - a for a, b in zip(drains, drains[1:])]
@@ -345,10 +345,12 @@ async def c9_drain_rate_under_full_traffic(dut):
     # First entry: release decided four cycles after issue, FIFO pop, then
     # the row read within eight cycles and the entry within four more
     assert drains[0] - releases[0] <= 4 + 1 + 8 + 4, f"first entry after {drains[0] - releases[0]}"
-    # Entries of one chunk four cycles apart, and one more step for the
-    # chunk slot between chunks
+    # Two entries of one chunk in each step, steps four cycles apart, and one
+    # more step for the chunk slot between chunks, so entries come two cycles
+    # apart on average
     assert all(step <= 8 for step in steps), f"drainer steps {steps}"
-    assert sum(steps) <= 4 * (len(drains) - 1) + 4 * (len(chunks) - 1), f"drainer steps {steps}"
+    assert steps.count(0) == len(chunks), f"drainer steps {steps}"
+    assert sum(steps) <= 2 * (len(drains) - 1) + 4 * (len(chunks) - 1), f"drainer steps {steps}"
     headers = [exp for _, op, exp, source in issue.results if source == "header"]
     assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
     issue.header = None
