@@ -425,9 +425,9 @@ mode.
        ended.
      - high
      - A released chunk slot with parked entries joins a ``SLOTS``-deep drain
-       FIFO. A drainer reads its row once, releases one entry at a time with
-       the used count decremented for each, and only then sends the chunk
-       slot to quarantine.
+       FIFO. A drainer reads its row once, releases its entries up to two at
+       a time with the used count lowered by each, and only then sends the
+       chunk slot to quarantine.
      - ``test_review`` ParkedEntriesReleased, slot allocator testbench
    * - DR-26
      - Three replays of one chunk passed stage A and the chunk was poisoned

@@ -1607,10 +1607,11 @@ chunk must finish.
 
 When an ordered chunk is released, by its last receipt, an expiry, a timeout,
 a poison or an abort, every contribution still parked for it is released
-with it, without a replay. Its parking slots return to the pool one at a time,
-and the chunk slot follows them. A parking slot gets a new generation when it
-is taken and when it is released. At quiesce ``FREE_SLOTS`` plus the used
-counts of all groups equals ``SLOTS``, parking slots included.
+with it, without a replay. Its parking slots return to the pool two at a
+time, lowest child first, and the chunk slot follows them. A parking slot gets
+a new generation when it is taken and when it is released. At quiesce
+``FREE_SLOTS`` plus the used counts of all groups equals ``SLOTS``, parking
+slots included.
 
 A parked word is checked when its replay uses it. A corrected error is counted
 as in section 10.2. An uncorrectable parked word poisons the fold and aborts
@@ -1752,24 +1753,26 @@ replays.
 
 **Abort.** Let *P* be the parked contributions of the group when the abort
 starts and *C* the number of its chunks that have any. The parked slots are
-released by a drainer that reads each such chunk's row of parking entries
-once and then releases one entry per cycle, in cycles that ops leave free,
-which is at least one cycle in two. The row read needs a cycle with no op in
-stage A, so the drainer asks op issue for an empty issue slot, which it gets
-at the background share within 16 cycles. A replay of the group that stage A has
-accepted before its chunk's release still ends in the datapath behind the
-other decisions waiting there, and its parking release then crosses the
+released by a drainer that reads each such chunk's row of parking entries once
+and then releases its entries two at a time, lowest child first. A chunk with
+an odd number of entries releases one in its last step. Ops leave no cycle
+free at one op per cycle, so the drainer asks op issue for an empty issue slot
+at background priority for the row read and for every step. It waits at most 4
+cycles for each step and 8 cycles for each row read, and every chunk adds 2
+cycles more. A replay of the group that stage
+A has accepted before its chunk's release still ends in the datapath behind
+the other decisions waiting there, and its parking release then crosses the
 pipeline. The abort completes within
 
 ::
 
-    28 x MAX_WINDOW + 44 + 2 x P + 18 x C + R
+    14 x MAX_WINDOW + 44 + 2 x P + 10 x C + R
 
 cycles, counted as in section 12.5, where ``R = DEC_QUEUE_DEPTH x (ROWS + 1)
 + I`` if such a replay exists and 0 otherwise. ``DEC_QUEUE_DEPTH`` is 36
 (32 packet entries and the 4 replay entries), so the bound is
-``492 + 2 x P + 18 x C`` cycles without a replay in flight and
-``828 + 2 x P + 18 x C`` with one, at the default build. Every parked entry of
+``268 + 2 x P + 10 x C`` cycles without a replay in flight and
+``603 + 2 x P + 10 x C`` with one, at the default build. Every parked entry of
 another group's chunk that is released ahead of the group's own adds 2
 cycles. The replay term holds while the sources send each packet without
 pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of

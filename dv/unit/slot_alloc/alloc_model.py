@@ -151,6 +151,7 @@ class AllocModel:
         self.dir_read_cycles = set()
         self.drain_idle = {}
         self.drained = 0
+        self.drain_log = []
         self.advanced = -1
 
     # ------------------------------------------------------------------ map
@@ -228,6 +229,7 @@ class AllocModel:
         entry.used -= 1
         assert entry.used >= 0
         self.drained += 1
+        self.drain_log.append((x, slot))
         if entry.used == 0 and entry.state in (GS_DRAINING, GS_ABORTING):
             self.drain_idle[x + 3] = group
 

@@ -78,6 +78,24 @@ async def quiesce(bench):
     await bench.check_status()
 
 
+def sample_drains(bench, log):
+    """Records the parked slots that stage A releases in this decide cycle."""
+    alloc = bench.dut.u_alloc
+    if int(alloc.drain_release.value):
+        log.append((bench.cycle, int(alloc.dec_drain_slot.value)))
+        if int(alloc.drain_second_release.value):
+            log.append((bench.cycle, int(alloc.dec_drain_second_slot.value)))
+
+
+def check_drains(seen, expected):
+    """Stage A releases the model's parked slots in its order, with the model's
+    spacing between steps and the same pairs in one step."""
+    assert [slot for _, slot in seen] == [slot for _, slot in expected], \
+        f"drained slots {seen}, model {expected}"
+    offsets = {cycle - model for (cycle, _), (model, _) in zip(seen, expected)}
+    assert len(offsets) == 1, f"drain cycles {seen}, model {expected}"
+
+
 async def retire_chunks(bench, group):
     """Releases every chunk of the group at one op every two cycles. Parked
     entries of a chunk go to the drainer."""
@@ -330,12 +348,19 @@ async def c9_drain_rate_under_full_traffic(dut):
         issue.spawn.append((start_cycle, base.release_op(group, seq, slot,
                                                          bench.model.gen[slot])))
     drains = []
+    seen = []
+    logged = len(bench.model.drain_log)
     limit = 200
     while bench.model.drain_busy() or issue.spawn:
         assert bench.cycle - start_cycle <= limit, "drain not done"
         await issue.cycle()
+        sample_drains(bench, seen)
         while bench.model.drained > len(drains):
             drains.append(bench.cycle)
+    for _ in range(4):
+        await issue.cycle()
+        sample_drains(bench, seen)
+    check_drains(seen, bench.model.drain_log[logged:])
     releases = [cycle for cycle, op, *_ in issue.results if op["kind"] == OK_RELEASE]
     steps = [b - a for a, b in zip(drains, drains[1:])]
     dut._log.info("chunk releases issued at %s, entries released at %s, %d gaps",
@@ -351,6 +376,63 @@ async def c9_drain_rate_under_full_traffic(dut):
     assert all(step <= 8 for step in steps), f"drainer steps {steps}"
     assert steps.count(0) == len(chunks), f"drainer steps {steps}"
     assert sum(steps) <= 2 * (len(drains) - 1) + 4 * (len(chunks) - 1), f"drainer steps {steps}"
+    headers = [exp for _, op, exp, source in issue.results if source == "header"]
+    assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
+    issue.header = None
+    await issue.cycle()
+    await bench.settle()
+    await retire_chunks(bench, other)
+    await quiesce(bench)
+
+
+@cocotb.test()
+async def c9_drain_odd_entries(dut):
+    """Chunks with three parked entries and with one drain two entries in a step
+    and one in the chunk's last step, under full header traffic."""
+    bench = await cycle_start(dut)
+    group, other = 2, 5
+    cfg = await bench.create(group, epoch=4, window_log2=1, children=4, quota=8, child_order=1)
+    busy = await bench.create(other, epoch=8, window_log2=1, children=4, quota=4)
+    exp = await bench.issue(base.hdr_op(group, 10, cfg.epoch, child=3))
+    assert exp.verdict == CV_OPEN_PARK
+    for child in (2, 1):
+        exp = await bench.issue(base.hdr_op(group, 10, cfg.epoch, child=child))
+        assert exp.verdict == CV_PARK
+    exp = await bench.issue(base.hdr_op(group, 11, cfg.epoch, child=2))
+    assert exp.verdict == CV_OPEN_PARK
+    assert bench.model.groups[group].used == 2 + 4
+    await bench.settle()
+
+    issue = OpIssue(bench)
+    count = [0]
+
+    def next_header():
+        count[0] += 1
+        return base.hdr_op(other, count[0] // 4 % 2, busy.epoch, child=count[0] % 4)
+
+    issue.header = next_header
+    start_cycle = bench.cycle
+    for slot, _, seq in list(bench.model.owned_chunks(group)):
+        issue.spawn.append((start_cycle, base.release_op(group, seq, slot,
+                                                         bench.model.gen[slot])))
+    logged = len(bench.model.drain_log)
+    seen = []
+    limit = 200
+    while bench.model.drain_busy() or issue.spawn:
+        assert bench.cycle - start_cycle <= limit, "drain not done"
+        await issue.cycle()
+        sample_drains(bench, seen)
+    for _ in range(4):
+        await issue.cycle()
+        sample_drains(bench, seen)
+    expected = bench.model.drain_log[logged:]
+    check_drains(seen, expected)
+    per_step = {}
+    for cycle, _ in seen:
+        per_step[cycle] = per_step.get(cycle, 0) + 1
+    dut._log.info("entries released per step: %s", sorted(per_step.items()))
+    assert len(seen) == 4
+    assert sorted(per_step.values(), reverse=True) == [2, 1, 1], f"steps {per_step}"
     headers = [exp for _, op, exp, source in issue.results if source == "header"]
     assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
     issue.header = None
