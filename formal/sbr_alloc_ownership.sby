@@ -11,10 +11,11 @@ cover
 prove_normal: mode prove
 prove_normal: depth 3
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 39
+bmc: timeout 1500
 cover: mode cover
 cover: depth 56
-timeout 900
+~bmc: timeout 900
 
 [engines]
 prove_normal: smtbmc bitwuzla

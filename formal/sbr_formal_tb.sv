@@ -65,6 +65,30 @@ module sbr_formal_tb
   // Per-group configuration the stimulus keeps while a group owns slots
   group_cfg_t group_cfg[SBR_CFG.GROUPS];
 
+  // Age window as the group table keeps it. The group table reads it two
+  // cycles before stage A, so an op carries the copy of two cycles back.
+  typedef struct packed {
+    logic             live;
+    logic [SEQ_W-1:0] seq;
+  } newest_t;
+
+  newest_t newest_now[SBR_CFG.GROUPS][SBR_CFG.MAX_WINDOW];
+  newest_t newest_back[2][SBR_CFG.GROUPS][SBR_CFG.MAX_WINDOW];
+
+  always_ff @(posedge clk) begin
+    newest_back[1] <= newest_back[0];
+    newest_back[0] <= newest_now;
+    if (u_alloc_harness.newest_wr_valid) begin
+      for (int p = 0; p < SBR_CFG.MAX_WINDOW; p++) begin
+        if (u_alloc_harness.newest_wr_all || (32'(u_alloc_harness.newest_wr_pos) == p)) begin
+          newest_now[u_alloc_harness.newest_wr_group[GroupBits-1:0]][p] <= {
+            u_alloc_harness.newest_wr_set, u_alloc_harness.newest_wr_seq
+          };
+        end
+      end
+    end
+  end
+
   function automatic group_cfg_t random_cfg();
     group_cfg_t cfg;
     cfg             = '0;
@@ -117,11 +141,17 @@ module sbr_formal_tb
     return seq;
   endfunction
 
+  // Last header offered, so that another header of its chunk can follow it
+  // in the next cycle
+  logic [GroupBits-1:0] last_hdr_group;
+  logic [    SEQ_W-1:0] last_hdr_seq;
+
   function automatic g2a_t alloc_candidate();
     g2a_t                         cand;
     logic         [GroupBits-1:0] group;
     int                           pick;
     logic         [ SlotBits-1:0] slot;
+    logic         [  PosBits-1:0] pos;
     group_state_e                 state;
     cand  = '0;
     group = GroupBits'($urandom_range(0, Groups - 1));
@@ -139,10 +169,11 @@ module sbr_formal_tb
     cand.cfg0         = group_cfg[group];
     cand.cfg1         = group_cfg[group];
     cand.op.group     = GROUP_W'(group);
-    cand.newest_valid = 1'($urandom_range(0, 1));
-    cand.newest_seq   = SEQ_W'($urandom_range(0, 511));
+    cand.newest_valid = 1'b0;
+    cand.newest_seq   = '0;
 
     pick              = $urandom_range(0, 99);
+
     if (pick < 65) begin
       cand.op.kind      = OK_HDR;
       cand.op.hdr.group = GROUP_W'(group);
@@ -150,11 +181,19 @@ module sbr_formal_tb
       if ($urandom_range(0, 9) == 0) begin
         cand.op.hdr.epoch = EPOCH_W'($urandom_range(0, 3));
       end
-      cand.op.hdr.seq    = header_seq(group, group_cfg[group].window_log2);
-      cand.op.hdr.child  = HDR_CHILD_W'($urandom_range(0, 32'(group_cfg[group].children) - 1));
+      cand.op.hdr.seq = header_seq(group, group_cfg[group].window_log2);
+      if ((group == last_hdr_group) && ($urandom_range(0, 3) == 0)) begin
+        cand.op.hdr.seq = last_hdr_seq;
+      end
+      last_hdr_group = group;
+      last_hdr_seq = cand.op.hdr.seq;
+      pos = PosBits'(cand.op.hdr.seq) & PosBits'((1 << 32'(group_cfg[group].window_log2)) - 1);
+      cand.newest_valid = newest_back[1][group][pos].live;
+      cand.newest_seq = newest_back[1][group][pos].seq;
+      cand.op.hdr.child = HDR_CHILD_W'($urandom_range(0, 32'(group_cfg[group].children) - 1));
       cand.op.hdr.result = ($urandom_range(0, 9) == 0);
       cand.op.hdr.opcode = RED_SUM;
-      cand.op.hdr.dtype  = ($urandom_range(0, 7) == 0) ? DT_INT32 : DT_BF16;
+      cand.op.hdr.dtype = ($urandom_range(0, 7) == 0) ? DT_INT32 : DT_BF16;
     end else if (pick < 72) begin
       // Replay of an owned chunk, now and then with an old generation
       cand.op.kind = OK_REPLAY;
@@ -325,6 +364,9 @@ module sbr_formal_tb
   int unsigned drain_entry_count;
   int unsigned drain_chunk_count;
   int unsigned gap_count;
+  int unsigned op_pair_count;
+  int unsigned alloc_pair_count;
+  int unsigned first_again_count;
   logic [SBR_CFG.SLOTS-1:0] released_once;
 
   logic counting;
@@ -361,6 +403,9 @@ module sbr_formal_tb
       drain_entry_count <= 0;
       drain_chunk_count <= 0;
       gap_count <= 0;
+      op_pair_count <= 0;
+      alloc_pair_count <= 0;
+      first_again_count <= 0;
     end
     if (!rst_n) begin
       released_once <= '0;
@@ -382,13 +427,24 @@ module sbr_formal_tb
         prel_count <= prel_count + 1;
       end
       if (u_alloc_harness.flight_entry_dec) begin
-        drain_entry_count <= drain_entry_count + 1;
+        drain_entry_count <= drain_entry_count + 1 + 32'(u_alloc_harness.flight_second_dec);
       end
       if (u_alloc_harness.flight_chunk_dec) begin
         drain_chunk_count <= drain_chunk_count + 1;
       end
       if (u_alloc_harness.gap_valid && gap_grant) begin
         gap_count <= gap_count + 1;
+      end
+      if (u_alloc_harness.g2a_valid && u_alloc_harness.op_ahead_valid) begin
+        op_pair_count <= op_pair_count + 1;
+      end
+      if (u_alloc_harness.alloc && u_alloc_harness.alloc_q) begin
+        alloc_pair_count <= alloc_pair_count + 1;
+      end
+      if (u_alloc_harness.alloc_q && u_alloc_harness.u_alloc.u_decide.is_hdr &&
+          (u_alloc_harness.u_alloc.op_q.group == u_alloc_harness.alloc_group_q) &&
+          (u_alloc_harness.u_alloc.op_q.hdr.seq == u_alloc_harness.alloc_seq_q)) begin
+        first_again_count <= first_again_count + 1;
       end
       if (u_alloc_harness.release_exec) begin
         release_count <= release_count + 1;
@@ -401,7 +457,8 @@ module sbr_formal_tb
       if (u_alloc_harness.init_done && (u_alloc_harness.free_slots == '0)) begin
         pool_empty_count <= pool_empty_count + 1;
       end
-      if (u_alloc_harness.grp_wr_valid && (u_alloc_harness.u_alloc.op_q.cmd.cmd == CO_FLIP)) begin
+      // The group state is written in the read cycle of the command
+      if (u_alloc_harness.grp_wr_valid && (u_alloc_harness.g2a.op.cmd.cmd == CO_FLIP)) begin
         flip_count <= flip_count + 1;
       end
       if (u_alloc_harness.u_alloc.u_decide.walk_clear) begin
@@ -458,6 +515,8 @@ module sbr_formal_tb
     for (int g = 0; g < SBR_CFG.GROUPS; g++) begin
       group_cfg[g] = random_cfg();
     end
+    last_hdr_group = '0;
+    last_hdr_seq = '0;
     reset_count = 0;
 
     counting = 1'b0;
@@ -511,6 +570,9 @@ module sbr_formal_tb
     report("entries drained", drain_entry_count);
     report("chunks drained", drain_chunk_count);
     report("gaps granted", gap_count);
+    report("ops one cycle apart", op_pair_count);
+    report("allocations one cycle apart", alloc_pair_count);
+    report("header behind chunk's open", first_again_count);
     $finish;
   end
 

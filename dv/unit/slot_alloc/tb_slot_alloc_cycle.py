@@ -27,12 +27,7 @@ SPAWN_DELAY = 2
 
 
 class CycleBench(base.Bench):
-    """Drives one op in any cycle, as op issue does at one op per cycle. A gap
-    granted in cycle c leaves the op port empty in cycle c + 1."""
-
-    def __init__(self, dut):
-        super().__init__(dut)
-        self.gap_hold = False
+    """Drives one op in any cycle, as op issue does at one op per cycle."""
 
     def drive(self, op):
         group = op["group"]
@@ -52,8 +47,8 @@ class CycleBench(base.Bench):
         return expect
 
     async def now(self, op):
-        """Issues op in this cycle, which must not be a granted gap."""
-        assert not self.gap_hold, f"cycle {self.cycle} belongs to a gap"
+        """Issues op in this cycle, with no gap asked for."""
+        assert int(self.dut.gap_valid.value) == 0, f"cycle {self.cycle}: gap asked for"
         expect = self.drive(op)
         await self.tick()
         return expect
@@ -81,6 +76,24 @@ async def quiesce(bench):
     for number, entry in enumerate(bench.model.groups):
         assert entry.used == owners.get(number, 0), f"group {number} used {entry.used}"
     await bench.check_status()
+
+
+def sample_drains(bench, log):
+    """Records the parked slots that stage A releases in this decide cycle."""
+    alloc = bench.dut.u_alloc
+    if int(alloc.drain_release.value):
+        log.append((bench.cycle, int(alloc.dec_drain_slot.value)))
+        if int(alloc.drain_second_release.value):
+            log.append((bench.cycle, int(alloc.dec_drain_second_slot.value)))
+
+
+def check_drains(seen, expected):
+    """Stage A releases the model's parked slots in its order, with the model's
+    spacing between steps and the same pairs in one step."""
+    assert [slot for _, slot in seen] == [slot for _, slot in expected], \
+        f"drained slots {seen}, model {expected}"
+    offsets = {cycle - model for (cycle, _), (model, _) in zip(seen, expected)}
+    assert len(offsets) == 1, f"drain cycles {seen}, model {expected}"
 
 
 async def retire_chunks(bench, group):
@@ -220,7 +233,6 @@ class OpIssue:
                 self.skipped = 0
         dut.gap_ready.value = int(grant)
         await bench.tick()
-        dut.gap_ready.value = 0
 
 
 @cocotb.test()
@@ -258,7 +270,7 @@ async def c9_abort_drains_under_full_traffic(dut):
              for pos in range(max_window) for copy in (0, 1)]
     issue.background.extend(walks)
     start_cycle = bench.cycle
-    bound = 14 * max_window + 44 + 4 * parked + 10 * chunks
+    bound = 14 * max_window + 44 + 2 * parked + 10 * chunks
     idle = None
     drains = []
     chunk_of = {slot: seq for slot, _, seq in bench.model.owned_chunks(group)}
@@ -275,7 +287,7 @@ async def c9_abort_drains_under_full_traffic(dut):
                 issue.spawn.append((bench.cycle + SPAWN_DELAY, release))
         if int(dut.idle_valid.value) and int(dut.idle_group.value) == group:
             idle = bench.cycle
-        if bench.model.drained > len(drains):
+        while bench.model.drained > len(drains):
             drains.append(bench.cycle)
         assert bench.model.groups[group].state == GS_ABORTING
     elapsed = bench.cycle - start_cycle
@@ -302,5 +314,129 @@ async def c9_abort_drains_under_full_traffic(dut):
     await bench.settle()
     await bench.walk_rows(group, WALK_CLEAR)
     await bench.issue(base.cmd_op(group, CO_FREE, tag=9))
+    await retire_chunks(bench, other)
+    await quiesce(bench)
+
+
+@cocotb.test()
+async def c9_drain_rate_under_full_traffic(dut):
+    """Parked entries of released chunks drain at the one-cycle rates while another
+    group's headers fill every issue slot and no other background op waits."""
+    bench = await cycle_start(dut)
+    group, other = 2, 5
+    cfg = await bench.create(group, epoch=4, window_log2=1, children=4, quota=12, child_order=1)
+    busy = await bench.create(other, epoch=8, window_log2=1, children=4, quota=4)
+    chunks = (10, 11, 12)
+    for seq in chunks:
+        exp = await bench.issue(base.hdr_op(group, seq, cfg.epoch, child=3))
+        assert exp.verdict == CV_OPEN_PARK
+        exp = await bench.issue(base.hdr_op(group, seq, cfg.epoch, child=2))
+        assert exp.verdict == CV_PARK
+    await bench.settle()
+
+    issue = OpIssue(bench)
+    count = [0]
+
+    def next_header():
+        count[0] += 1
+        return base.hdr_op(other, count[0] // 4 % 2, busy.epoch, child=count[0] % 4)
+
+    issue.header = next_header
+    # Expiry releases of every chunk, spawned back to back
+    start_cycle = bench.cycle
+    for slot, _, seq in list(bench.model.owned_chunks(group)):
+        issue.spawn.append((start_cycle, base.release_op(group, seq, slot,
+                                                         bench.model.gen[slot])))
+    drains = []
+    seen = []
+    logged = len(bench.model.drain_log)
+    limit = 200
+    while bench.model.drain_busy() or issue.spawn:
+        assert bench.cycle - start_cycle <= limit, "drain not done"
+        await issue.cycle()
+        sample_drains(bench, seen)
+        while bench.model.drained > len(drains):
+            drains.append(bench.cycle)
+    for _ in range(4):
+        await issue.cycle()
+        sample_drains(bench, seen)
+    check_drains(seen, bench.model.drain_log[logged:])
+    releases = [cycle for cycle, op, *_ in issue.results if op["kind"] == OK_RELEASE]
+    steps = [b - a for a, b in zip(drains, drains[1:])]
+    dut._log.info("chunk releases issued at %s, entries released at %s, %d gaps",
+                  [c - start_cycle for c in releases], [c - start_cycle for c in drains],
+                  issue.granted)
+    assert len(drains) == 2 * len(chunks)
+    # First entry: release decided four cycles after issue, FIFO pop, then
+    # the row read within eight cycles and the entry within four more
+    assert drains[0] - releases[0] <= 4 + 1 + 8 + 4, f"first entry after {drains[0] - releases[0]}"
+    # Two entries of one chunk in each step, steps four cycles apart, and one
+    # more step for the chunk slot between chunks, so entries come two cycles
+    # apart on average
+    assert all(step <= 8 for step in steps), f"drainer steps {steps}"
+    assert steps.count(0) == len(chunks), f"drainer steps {steps}"
+    assert sum(steps) <= 2 * (len(drains) - 1) + 4 * (len(chunks) - 1), f"drainer steps {steps}"
+    headers = [exp for _, op, exp, source in issue.results if source == "header"]
+    assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
+    issue.header = None
+    await issue.cycle()
+    await bench.settle()
+    await retire_chunks(bench, other)
+    await quiesce(bench)
+
+
+@cocotb.test()
+async def c9_drain_odd_entries(dut):
+    """Chunks with three parked entries and with one drain two entries in a step
+    and one in the chunk's last step, under full header traffic."""
+    bench = await cycle_start(dut)
+    group, other = 2, 5
+    cfg = await bench.create(group, epoch=4, window_log2=1, children=4, quota=8, child_order=1)
+    busy = await bench.create(other, epoch=8, window_log2=1, children=4, quota=4)
+    exp = await bench.issue(base.hdr_op(group, 10, cfg.epoch, child=3))
+    assert exp.verdict == CV_OPEN_PARK
+    for child in (2, 1):
+        exp = await bench.issue(base.hdr_op(group, 10, cfg.epoch, child=child))
+        assert exp.verdict == CV_PARK
+    exp = await bench.issue(base.hdr_op(group, 11, cfg.epoch, child=2))
+    assert exp.verdict == CV_OPEN_PARK
+    assert bench.model.groups[group].used == 2 + 4
+    await bench.settle()
+
+    issue = OpIssue(bench)
+    count = [0]
+
+    def next_header():
+        count[0] += 1
+        return base.hdr_op(other, count[0] // 4 % 2, busy.epoch, child=count[0] % 4)
+
+    issue.header = next_header
+    start_cycle = bench.cycle
+    for slot, _, seq in list(bench.model.owned_chunks(group)):
+        issue.spawn.append((start_cycle, base.release_op(group, seq, slot,
+                                                         bench.model.gen[slot])))
+    logged = len(bench.model.drain_log)
+    seen = []
+    limit = 200
+    while bench.model.drain_busy() or issue.spawn:
+        assert bench.cycle - start_cycle <= limit, "drain not done"
+        await issue.cycle()
+        sample_drains(bench, seen)
+    for _ in range(4):
+        await issue.cycle()
+        sample_drains(bench, seen)
+    expected = bench.model.drain_log[logged:]
+    check_drains(seen, expected)
+    per_step = {}
+    for cycle, _ in seen:
+        per_step[cycle] = per_step.get(cycle, 0) + 1
+    dut._log.info("entries released per step: %s", sorted(per_step.items()))
+    assert len(seen) == 4
+    assert sorted(per_step.values(), reverse=True) == [2, 1, 1], f"steps {per_step}"
+    headers = [exp for _, op, exp, source in issue.results if source == "header"]
+    assert headers and all(exp.drop == 0 and exp.slot_valid for exp in headers)
+    issue.header = None
+    await issue.cycle()
+    await bench.settle()
     await retire_chunks(bench, other)
     await quiesce(bench)

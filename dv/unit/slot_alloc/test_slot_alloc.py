@@ -68,5 +68,5 @@ def test_slot_alloc_cycle():
 
 # Child-order cases of the pipeline model at one op per cycle
 @pytest.mark.parametrize("name", sorted(BUILDS))
-def test_slot_alloc_child_order_cycle(name):
+def test_slot_alloc_child_cycle(name):
     run(name, "tb_slot_alloc_cycle", 1)
