@@ -161,6 +161,8 @@ class Expected:
     matched: bool = False
     # a notification the model holds as dropped, kept in case the queue had room
     dropped: bool = False
+    # first and last cycle of the request, wider than one cycle for an expiry
+    window: tuple = None
 
 
 @dataclass(eq=False)
@@ -405,24 +407,41 @@ class Engine:
         return [e for e in self.expected
                 if not e.matched and not e.dropped and e.packet.kind in kinds]
 
-    def _queue_notice(self, packet, expiry=False):
+    def _queue_notice(self, packet, expiry=None):
         """Notification class packet through the bounded notification queue.
 
         An entry counts against the queue until its beat has left m_axis, so a request
         that finds 32 entries waiting is dropped. The drop is only certain when no expiry
-        can have moved a request across this one.
+        can have moved a request across this one. An expiry passes its deadline window,
+        inside which the engine may request it at any cycle.
         """
+        window = expiry or (self.now, self.now)
         waiting = self._waiting(NOTIFY_KINDS)
         certain = [e for e in waiting if not e.optional]
-        if len(waiting) < NOTIFY_QUEUE_DEPTH:
-            self._expect(packet)
-            return
         h = packet.header
         record = (regs.EV_NOTIFY_DROPPED, h.group, h.seq)
+        if len(waiting) < NOTIFY_QUEUE_DEPTH:
+            # Expiries still open can be requested ahead of this one and fill the queue
+            ahead = len(self._expiring(lambda s: s.state in (S_ACCUM, S_WAIT_PARENT)))
+            full = len(waiting) + ahead >= NOTIFY_QUEUE_DEPTH
+            self._expect(packet, optional=full).window = window
+            if full:
+                self._count("notify_drops", certain=False)
+                self._record(record, certain=False)
+            return
         exact = (len(certain) >= NOTIFY_QUEUE_DEPTH and not expiry
                  and not self._expiring(lambda s: True))
         if not exact:
-            self._expect(packet, optional=True)
+            if expiry:
+                # A waiting request whose window reaches past the start of this one may
+                # have come after it and been the one dropped
+                for entry in certain:
+                    if (entry.window or (entry.since, entry.since))[1] >= window[0]:
+                        entry.optional = True
+                        other = entry.packet.header
+                        self._record((regs.EV_NOTIFY_DROPPED, other.group, other.seq),
+                                     certain=False)
+            self._expect(packet, optional=True).window = window
             self._count("notify_drops", certain=False)
             self._record(record, certain=False)
             return
@@ -430,6 +449,7 @@ class Engine:
         logged = self._record(record)
         self.notify_records.append((h.group, h.seq, packet.mcast, packet.dest))
         entry = self._expect(packet, optional=True)
+        entry.window = window
         entry.dropped = True
         self.notify_full.append((self.now, entry, logged))
 
@@ -447,7 +467,7 @@ class Engine:
             entry.dropped = False
         self.notify_full.clear()
 
-    def _predict_notify(self, slot, reason, expiry=False):
+    def _predict_notify(self, slot, reason, expiry=None):
         header = self._chunk_header(slot, notify=1, status=reason, child=0)
         self._queue_notice(Egress(header, 1, slot.cfg.mcast_group, 0, b"", kind="notify"),
                           expiry)
@@ -535,7 +555,7 @@ class Engine:
         slot.deadline = None
         with self._span(low, high + self.timing.queue_window):
             if slot.state in (S_ACCUM, S_WAIT_PARENT):
-                self._abort_chunk(slot, regs.NT_TIMEOUT, regs.EV_TIMEOUT, expiry=True)
+                self._abort_chunk(slot, regs.NT_TIMEOUT, regs.EV_TIMEOUT, expiry=(low, high))
             elif slot.state == S_HOLD:
                 self._event(regs.EV_EXPIRED, slot.group, slot.seq)
                 self._release(slot, regs.NT_EXPIRED)
@@ -595,7 +615,7 @@ class Engine:
         if group.used == 0 and group.state in (G_DRAINING, G_ABORTING):
             group.drained_at = self.now
 
-    def _abort_chunk(self, slot, reason, event, expiry=False):
+    def _abort_chunk(self, slot, reason, event, expiry=None):
         """Timeout, poison or framing: notification and a release with the reason as mark."""
         if slot.state == S_RELEASED:
             return
