@@ -883,6 +883,9 @@ class Engine:
                 raise Fork(f"g{group.number} s{h.seq}: header right after its chunk was "
                            "released", key, ("release first", "releasing"))
             releasing = choice == "releasing"
+            if not releasing and own.since in group.releases:
+                # the release op that freed this copy also took its slot off the used count
+                group.releases.remove(own.since)
         if releasing:
             # the copy still owns the RELEASING slot
             if h.result:
