@@ -343,9 +343,16 @@ class Crowd:
     Four ops per four-cycle packet fill every issue slot, so case headers queued among
     these packets wait for issue and then leave it right behind spawned ops or each
     other.
+
+    Each group must behave as a correct worker and send chunk S + W only after the
+    result of S has left, or its header meets the release of chunk S - W in either
+    order. Its next chunk at a position comes W x groups packets later. At four cycles
+    a packet these must cover the header decision lag (57 cycles), the result latency
+    target (48 cycles) and the release window of the model (24 cycles), so a crowd
+    needs W x groups of at least 32.
     """
 
-    def __init__(self, test, groups, window_log2=1, seed=0):
+    def __init__(self, test, groups, window_log2=2, seed=0):
         self.test = test
         self.groups = list(groups)
         self.window_log2 = window_log2
@@ -353,6 +360,9 @@ class Crowd:
         self.sent = 0
 
     async def create(self):
+        if len(self.groups) << self.window_log2 < 32:
+            raise TestFailure(f"crowd of {len(self.groups)} groups at window "
+                              f"{1 << self.window_log2} runs ahead of its results")
         for group in self.groups:
             await self.test.create(group, children=1, window_log2=self.window_log2,
                                    quota=2 << self.window_log2)

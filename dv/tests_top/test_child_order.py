@@ -792,7 +792,7 @@ class CrowdedOrderTest(OrderTest):
     """
 
     async def start_crowd(self):
-        groups = range(self.config.groups - 6, self.config.groups)
+        groups = range(self.config.groups - 8, self.config.groups)
         self.crowd = Crowd(self, groups, seed=500 + SEED)
         await self.crowd.create()
         self.rng = np.random.default_rng(510 + SEED)
