@@ -373,6 +373,33 @@ class Crowd:
         lags = self.lag.lags(0, len(self.lag.beats))
         self.test.report("worst header lag (cycles)", max(lags))
         self.test.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
+        self.check_worker()
+
+    def check_worker(self):
+        """Every crowd header must follow the result of the chunk one window back."""
+        scoreboard = self.test.env.scoreboard
+        scoreboard.flush()
+        crowd = set(self.groups)
+        window = 1 << self.window_log2
+        results = {}
+        for when, packet, _entry in scoreboard.packets_seen:
+            h = packet.header
+            if h.group in crowd and h.result and not (h.notify or h.retransmit):
+                results.setdefault((h.group, h.seq), when)
+        margins = []
+        for when, packet, _outcome in scoreboard.outcomes:
+            h = packet.header
+            if h.group not in crowd or h.seq < window:
+                continue
+            left = results.get((h.group, h.seq - window))
+            margins.append(when - left if left is not None else None)
+        early = [m for m in margins if m is None or m <= 0]
+        if early:
+            self.test.defer(f"{len(early)} crowd headers sent before the result one window "
+                            "back had left")
+        if margins and not early:
+            self.test.report("least cycles from a crowd result to the next chunk at its "
+                             "position", min(margins))
 
     def send(self, count):
         row = self.test.config.beat_bytes
