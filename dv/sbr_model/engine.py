@@ -413,7 +413,8 @@ class Engine:
         An entry counts against the queue until its beat has left m_axis, so a request
         that finds 32 entries waiting is dropped. The drop is only certain when no expiry
         can have moved a request across this one. An expiry passes its deadline window,
-        inside which the engine may request it at any cycle.
+        from (timeout - 1) x 256 to timeout x 256 + SLOTS + 64 cycles after the event
+        that set the deadline, and the engine may request it at any cycle of it.
         """
         window = expiry or (self.now, self.now)
         waiting = self._waiting(NOTIFY_KINDS)
