@@ -592,6 +592,23 @@ def test_fork_of_a_header_inside_its_expiry_window():
     }
 
 
+def test_header_after_the_release_of_its_copy_at_the_quota():
+    bench = Bench(SMALL)
+    bench.create(8, children=1, window_log2=0, quota=2)
+    p = bf16_payload([1.0])
+    bench.send(8, 0, 0, p)
+    bench.drain()
+    # chunk 1 proves receipt of chunk 0, whose release frees the copy of chunk 2
+    bench.send(8, 1, 0, p)
+    header = Header(dtype=arith.DT_BF16, group=8, epoch=0, seq=2, child=0)
+    packet = Ingress(header, 0, len(p), p)
+    now = bench.step(4)
+    found = {tuple(choices.values()): (outcome.reason, engine.groups[8].used)
+             for choices, outcome, engine in every_order(bench.engine, now, packet)}
+    # once the release has executed, the used count no longer holds chunk 0
+    assert found == {("release first",): (0, 2), ("releasing",): (regs.NO_SLOT, 1)}
+
+
 def test_ecc_injection_single_and_double():
     bench = Bench()
     bench.create(18, children=2)
@@ -859,6 +876,38 @@ def test_notification_drop_next_to_a_departure_is_uncertain():
     bench.engine.egress(bench.step(10), first.packet)
     assert bench.engine.counters.bounds("notify_drops") == (0, 1)
     assert bench.engine.notify_records == []
+
+
+def expiries_into_a_held_queue(gap):
+    """Forty chunks of two groups time out with egress held, `gap` cycles apart."""
+    bench = Bench(SMALL)
+    for group in (11, 12):
+        bench.create(group, children=2, window_log2=4, quota=20, acc_timeout=1)
+    p = bf16_payload([1.0])
+    for group in (11, 12):
+        for seq in range(20):
+            bench.send(group, seq, 0, p, gap=gap)
+    bench.step(2000)
+    bench.engine.advance(bench.now)
+    notices = [e for e in bench.engine.expected if e.packet.kind == "notify"]
+    assert len(notices) == 40
+    return bench, notices
+
+
+def test_expiries_in_overlapping_windows_keep_any_32():
+    bench, notices = expiries_into_a_held_queue(gap=4)
+    # every deadline window overlaps the others, so the engine may request them in any
+    # order and keep any 32 of them
+    assert [e for e in notices if not e.optional] == []
+    low, high = bench.engine.counters.bounds("notify_drops")
+    assert low == 0 and high >= 8
+
+
+def test_expiries_in_separate_windows_keep_the_first_32():
+    bench, notices = expiries_into_a_held_queue(gap=600)
+    kept = [(e.packet.header.group, e.packet.header.seq) for e in notices if not e.optional]
+    assert kept == [(11, seq) for seq in range(20)] + [(12, seq) for seq in range(12)]
+    assert bench.engine.counters.bounds("notify_drops")[1] == 8
 
 
 def test_command_burst_to_one_group_completes_in_order():
