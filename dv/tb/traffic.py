@@ -345,8 +345,8 @@ class Crowd:
     other.
 
     Each group must behave as a correct worker and send chunk S + W only after the
-    result of S has left, or its header meets the release of chunk S - W in either
-    order. Its next chunk at a position comes W x groups packets later. At four cycles
+    result of S has left, or its header can meet the release of the chunk that held
+    its copy in either order. Its next chunk at a position comes W x groups packets later. At four cycles
     a packet these must cover the header decision lag (57 cycles), the result latency
     target (48 cycles) and the release window of the model (24 cycles), so a crowd
     needs W x groups of at least 32.
