@@ -343,9 +343,16 @@ class Crowd:
     Four ops per four-cycle packet fill every issue slot, so case headers queued among
     these packets wait for issue and then leave it right behind spawned ops or each
     other.
+
+    Each group must behave as a correct worker and send chunk S + W only after the
+    result of S has left, or its header can meet the release of the chunk that held
+    its copy in either order. Its next chunk at a position comes W x groups packets later. At four cycles
+    a packet these must cover the header decision lag (57 cycles), the result latency
+    target (48 cycles) and the release window of the model (24 cycles), so a crowd
+    needs W x groups of at least 32.
     """
 
-    def __init__(self, test, groups, window_log2=1, seed=0):
+    def __init__(self, test, groups, window_log2=2, seed=0):
         self.test = test
         self.groups = list(groups)
         self.window_log2 = window_log2
@@ -353,6 +360,9 @@ class Crowd:
         self.sent = 0
 
     async def create(self):
+        if len(self.groups) << self.window_log2 < 32:
+            raise TestFailure(f"crowd of {len(self.groups)} groups at window "
+                              f"{1 << self.window_log2} runs ahead of its results")
         for group in self.groups:
             await self.test.create(group, children=1, window_log2=self.window_log2,
                                    quota=2 << self.window_log2)
@@ -363,6 +373,33 @@ class Crowd:
         lags = self.lag.lags(0, len(self.lag.beats))
         self.test.report("worst header lag (cycles)", max(lags))
         self.test.report("headers that waited for issue", sum(1 for lag in lags if lag > 8))
+        self.check_worker()
+
+    def check_worker(self):
+        """Every crowd header must follow the result of the chunk one window back."""
+        scoreboard = self.test.env.scoreboard
+        scoreboard.flush()
+        crowd = set(self.groups)
+        window = 1 << self.window_log2
+        results = {}
+        for when, packet, _entry in scoreboard.packets_seen:
+            h = packet.header
+            if h.group in crowd and h.result and not (h.notify or h.retransmit):
+                results.setdefault((h.group, h.seq), when)
+        margins = []
+        for when, packet, _outcome in scoreboard.outcomes:
+            h = packet.header
+            if h.group not in crowd or h.seq < window:
+                continue
+            left = results.get((h.group, h.seq - window))
+            margins.append(when - left if left is not None else None)
+        early = [m for m in margins if m is None or m <= 0]
+        if early:
+            self.test.defer(f"{len(early)} crowd headers sent before the result one window "
+                            "back had left")
+        if margins and not early:
+            self.test.report("least cycles from a crowd result to the next chunk at its "
+                             "position", min(margins))
 
     def send(self, count):
         row = self.test.config.beat_bytes
