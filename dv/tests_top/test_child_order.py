@@ -30,8 +30,8 @@ DEC_QUEUE_DEPTH = 36
 REPLAY_ISSUE = 11
 # cycles of the abort bound for each chunk with parked entries (its gap and row read)
 # and for each parked entry released
-DRAIN_CHUNK = 10
-DRAIN_ENTRY = 4
+DRAIN_CHUNK = 12
+DRAIN_ENTRY = 2
 
 # element type, code type and canonical NaN code of each floating-point format
 NUMPY_TYPES = {

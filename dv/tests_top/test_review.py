@@ -26,8 +26,8 @@ REPLAY_CREDITS = 4
 REPLAY_ISSUE = 11
 # cycles of the abort bound for each chunk with parked entries (its gap and row read)
 # and for each parked entry released
-DRAIN_CHUNK = 10
-DRAIN_ENTRY = 4
+DRAIN_CHUNK = 12
+DRAIN_ENTRY = 2
 
 
 # ----------------------------------------------------------------------------
