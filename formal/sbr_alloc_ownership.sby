@@ -12,10 +12,9 @@ prove_normal: mode prove
 prove_normal: depth 3
 bmc: mode bmc
 bmc: depth 39
-bmc: timeout 1500
 cover: mode cover
 cover: depth 56
-~bmc: timeout 900
+timeout 900
 
 [engines]
 prove_normal: smtbmc bitwuzla
