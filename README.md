@@ -51,7 +51,7 @@ their own sections (FP8 inputs, child-order mode).
 - 1,024 slots of 2 KiB, 1,024 groups of up to 64 children, windows of up to
   16 chunks per group, per-group quotas over a shared pool.
 - One ordered slot-op pipeline (group table, slot allocator, tracker) at one
-  op every two cycles, with three issue priorities.
+  op per cycle, with three issue priorities.
 - FP32 adders of four pipeline stages with round to nearest even and
   subnormals, INT32 wrap, FP and INT32 min and max, exact BF16/FP16 widening
   and RNE narrowing.
@@ -448,6 +448,94 @@ group added to the gate-level main path, and its netlist passed again with
 the testbench of revision 5df679d. No unit was laid out on this revision
 (known issues). The details are in `syn/README.rst` section 7.
 
+## One op per cycle
+
+The slot-op pipeline issues an op in every cycle. Every table RAM of the
+group table, stage A and the tracker is 1R1W behind the RAM wrapper (group
+configuration, window map, age window, parking directory, used counts, free
+list banks and slot state), and each table forwards the writes that its read
+missed: the op one cycle ahead in every stage, and the op two cycles ahead in
+stage A's map and age window. Stage A writes the group state and pointer in
+its read cycle, so the group table's same-cycle forward gives a command the
+state left by the op one cycle ahead. Each forward has an assertion that
+compares the forwarded row with a shadow copy of the RAM. The free list holds
+six heads over two RAM banks, gives two slots in every cycle and takes two
+released slots per cycle through a second quarantine lane. The drainer of
+parked entries asks op issue for an empty issue slot at background priority
+and releases two entries in each one, so an entry still costs two cycles of
+the abort bound. A retransmitted header counts in `GRP_RETRANSMITS` in its own
+counter event, and the reliability unit, counters and decision queue take an
+event per cycle. Issue priorities, the background share of one slot in four,
+the replay credits and every rule at the ports are unchanged, and the depth
+from issue to decision is still nine cycles.
+
+The specification (`doc/interface.rst`) restates the bounds counted in issue
+slots. Each is below its figure at one op every two cycles, as the table
+shows. *P* and *C* are the parked entries and the chunks that have any.
+
+| Bound | One op every two cycles | One op per cycle |
+|---|---|---|
+| Header decision lag (section 15.1) | 105 cycles | 57 cycles |
+| Header lag with replays (section 19.6) | 203 cycles | 106 cycles |
+| Replay issue term *I* (section 19.6) | 12 cycles | 11 cycles |
+| Abort (section 12.5) | `28 x MAX_WINDOW + 44` | `14 x MAX_WINDOW + 44` |
+| Parked entries in the abort (section 19.6) | `2 x P + 18 x C` | `2 x P + 12 x C` |
+| One-row packets back to back | one per 4 cycles, or per `2 n` cycles | one per 4 cycles, or per `n` cycles (`n` ops per packet) |
+
+The Murphi slot-op pipeline model runs at one op per cycle with these
+forwards, and a run with each forward missing gives the counterexample that
+became a test case (`model/README.rst` section 5). Cases C1 to C9 of that
+section run at the top level (`test_commands` HeaderBehindCreate,
+HeaderBehindModify, AllocationsBackToBack, RetransmitBackToBack,
+CreateBehindClearWalk and ExpiryBehindCompletion, `test_child_order`
+HeaderBehindReplay, OpeningParksBackToBack and AbortParksUnderCrowd), where a
+stream of one-row packets from other groups keeps the headers waiting so that
+the ops meet in consecutive issue slots. The ports cannot force the exact
+cycle, so each case repeats its meeting with shifted timing, and the cover
+points of each forward (`c_forward_*` in `dv/cover/sbr_cover.sv`) show that
+the meetings happen. The same cases run cycle by cycle in the stage A and
+tracker unit tests, which also drive random ops in every cycle against their
+reference models. `test_traffic` LastChildrenBurst sends the last children of
+64 groups back to back (design review DR-3) with the receipts of the chunk one
+window back.
+
+The figures below were measured by `make test`, run by `make coverage` in the
+`.ci/run` of revision 325dcd5, at the default build unless the row names
+another.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Ingress acceptance, 1 KiB BF16, 16 children, 64 groups, window 4 | at least 97% | 100.0% of 69,000 cycles, no drop | `test_traffic` FullRate |
+| Last beat of the last contribution to the first result beat, in that run | at most 48 cycles | 35 worst, 35.0 mean | `test_traffic` FullRate |
+| The same for an isolated chunk | at most 48 cycles | 35 | `test_traffic` IsolatedLatency |
+| The same when the last children of 64 groups send back to back, with receipts | at most 48 cycles | 38 worst, 36.9 mean, no chunk late; header lag 11 worst, 9.2 mean | `test_traffic` LastChildrenBurst |
+| The same when the last child of 64 groups sends back to back | at most 48 cycles | 35 | `test_review_latency` LastChildLatency |
+| Throughput of 32 running groups while 100 commands run on others | at least 98% of the rate before | 99.98%, no drop | `test_traffic` ReconfigChurn |
+| FP8 elements taken, 512-byte E4M3, 16 children, 64 groups | at least 97% of the BF16 element rate | 112.5%, 38 worst latency | `test_traffic` FullRateFp8 |
+| Child order, 64 groups | at least 97%, at most 48 cycles | 100.0%, 35 worst latency | `test_traffic` ChildOrderRate |
+| Reverse order, 60 groups | at least 97% of the datapath bound | 99.05%, 252 worst latency | `test_traffic` ReverseOrderRate |
+| Header beat to its decision, one-row packets back to back | at most 57 cycles | 8 alone, 10 with receipt acks, 10 with replays | `test_header_lag` |
+| Ingress rate of one-row packets | one per 4 cycles, or per `n` cycles | 3.717 cycles per packet alone, 3.788 with acks, 4.648 with replays | `test_header_lag` |
+| Abort completion, one-row headers on every issue slot | 268 cycles | 184 on `small` | `test_review` AbortBoundUnderHeaders |
+| Abort completion under 1 KiB traffic | 268 cycles | 136 | `test_commands` AbortBound |
+| Abort of a group with 120 parked entries in 8 chunks | `268 + 2 P + 12 C` (1,068) | 208 | `test_review` ParkedEntriesReleased |
+| Abort of a group with parked entries while other groups' headers wait in every cycle | `268 + 2 P + 12 C` on `small` (300) | 248 | `test_child_order` AbortParksUnderCrowd |
+
+Headers back to back with their receipt acks used to wait up to 86 cycles for
+issue, and now wait at most 10. The mean latency of `test_traffic` FullRate
+is 35.0 cycles, as on the child-order revision (33.2 on release 1.0).
+
+`make formal` proves stage A slot ownership in normal mode and tracker
+completion by induction with an op allowed in every cycle, proves the free
+list's heads with two takes and two releases in every cycle, and checks the
+child-order ownership properties by bounded model check to 39 cycles from
+reset, which covers the first four ops after the initialization sweep
+(`formal/README.rst`, known issues). Mutant rows M42 and M43 were drawn on
+the group table's configuration forward and stage A's age-window forward
+from the op one cycle ahead, and both are killed.
+
+SYNTH_PLACEHOLDER
+
 ## Known issues
 
 Each entry is a failing or unmet check, a missed target, a weakness found by
@@ -463,17 +551,16 @@ review or a feature not built, with its reason.
 | Injection flag | `err_inject_used` still follows `rmw_wr_valid` through one gate (55.4 ps at 128 slots), because the injection is flagged in the cycle of its write request. It is the buffer's only input-to-output path. |
 | Stages above 1,500 ps at full size | The longest stage of the full-size `make synth` on the release RTL (revision 1d8e059) is 1,646.4 ps, against the 1,500 ps set for it: a per-byte select copy of lane 54 through the forward select to its own adder stage 1. ABC maps the stage-1 exponent subtract as a ripple of majority cells, because the path meets the 2,600 ps period. Two attempts were made: keeping the per-lane flops with one control copy per eight lanes gave 1,844.1 ps (revision 47d2f0c), and one copy per two lanes with the result select held per byte and a carry-select stage-2 add gave 1,671.9 ps (revision 8304fce). `sbr_accum_lanes` synthesized alone at full size on the release RTL has 1,432.9 ps. The stage leaves 953.6 ps of slack before wires. With FP8 (`make synth` on revision c65b1a6) the same stage of lane 10 is 1,651.6 ps with 948.4 ps of slack, and `sbr_accum_lanes` alone has 1,417.0 ps. On the child-order revision (`make synth` on 2b57394) the longest stage is no longer the lane's but stage A's, 1,707.6 ps from its group register through the forwarded used count and the quota check to the slot generation array, with 892.4 ps of slack, and `sbr_slot_alloc` alone at 128 slots has 1,409.5 ps. The lane stage is not among the worst paths reported there. |
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
-| Header lag outside its conditions | The 104-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
+| Header lag outside its conditions | The 57-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
-| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
+| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. When the deadline windows of several expiries overlap, the model accepts whichever of their notifications a full notification queue keeps rather than predicting them. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Child-order layouts | No unit was laid out on the child-order RTL, so the feature has no layout figure. One op per cycle in the slot-op pipeline and the second stream, which follow, change nearly every unit that child order changes (stage A, tracker, op issue, accumulator control, lanes, buffer, result builder, command engine, group table, registers and counters), so those units are laid out once, at the end of that work. The layout tables keep their FP8 rows with their revisions. |
-| Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only. With child-order ops the induction step did not close: at depth 3 bitwuzla gave no answer in 900 s, and yices and abc pdr did not finish. A further attempt added six pipeline invariants found by depth-1 step counterexamples (yices, 14 to 39 s each), after which yices, bitwuzla and boolector at depth 1, bitwuzla and yices at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 40 cycles from reset, which covers about the first three ops after the initialization sweep (`formal/README.rst` section 4). The normal-mode proof never takes two slots in one op, so the free list's heads are proved with double takes on the free list alone. |
+| Child-order and one-op-per-cycle layouts | No unit was laid out on the child-order RTL or on the one-op-per-cycle RTL, so neither has a layout figure. The second stream, which follows, changes nearly every unit that these two change (stage A, tracker, op issue, accumulator control, lanes, buffer, result builder, command engine, group table, reliability unit, registers and counters), so those units are laid out once, at the end of that work. The layout tables keep their FP8 rows with their revisions. |
+| Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
-| Stage A unit run at one op per cycle | `test_slot_alloc_cycle` in `dv/unit/slot_alloc` runs every stage A unit test with an op in every cycle, and fails while the parking directory RAM is one-port and the free list expects at most one pop every other cycle. The run stops at the first op that reads the directory in the cycle in which the op one cycle ahead writes it (`a_one_dir_access`), and allocations in consecutive cycles stop it at `a_pop_spacing`. The runs at one op every two cycles pass on both unit builds. |
-| Later work | One op per cycle in the slot-op pipeline, a second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model runs at one op per cycle with the bypasses it needs (`model/README.rst` section 5), but not with child-order aborts, whose run did not fit in five minutes, and its bounds at that rate are derived, not timed. |
+| Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model has no one-op-per-cycle run with child-order aborts, whose run did not fit in five minutes, and its bounds at one op per cycle are derived, not timed (`model/README.rst` section 5). |
