@@ -723,3 +723,31 @@ class ExpiryBehindCompletion(MeetingTest):
         self.report("chunks timed out", timed_out)
         self.report("orders kept open by the scoreboard", self.env.scoreboard.forks)
         self.crowd.report_waits()
+
+
+@pyuvm.test()
+class ExpiriesBesideCrowd(MeetingTest):
+    """Expiries of open chunks taken while crowd decisions write deadlines back to back."""
+
+    async def body(self):
+        await self.start_crowd()
+        group = 4
+        rounds = 8
+        await self.create(group, children=2, window_log2=2, quota=4, acc_timeout=1)
+        # an ACCUM deadline of one tick expires within TICK + SLOTS + 64 cycles, and the
+        # crowd keeps the pipeline full for that long at four cycles a packet
+        expiry = 256 + self.config.slots + 64
+        for round_ in range(rounds):
+            for seq in range(4 * round_, 4 * round_ + 4):
+                self.send(group, seq, 0, self.row())
+                self.crowd.send(2)
+            self.crowd.send(expiry // 4 + 8)
+            await self.drained(100)
+        await self.settle()
+        timed_out = sorted(p.header.seq for p in self.seen(group, kind="notify")
+                           if p.header.status == regs.NT_TIMEOUT)
+        if timed_out != list(range(4 * rounds)):
+            raise TestFailure(f"TIMEOUT notifications of chunks {timed_out}, expected "
+                              f"0 to {4 * rounds - 1}")
+        self.report("chunks timed out", len(timed_out))
+        self.crowd.report_waits()
