@@ -497,10 +497,11 @@ the meetings happen. The same cases run cycle by cycle in the stage A and
 tracker unit tests, which also drive random ops in every cycle against their
 reference models. `test_traffic` LastChildrenBurst sends the last children of
 64 groups back to back (design review DR-3) with the receipts of the chunk one
-window back.
+window back. `test_commands` ExpiriesBesideCrowd lets 32 open chunks expire
+while the crowd's decisions write deadlines in consecutive cycles.
 
 The figures below were measured by `make test`, run by `make coverage` in the
-`.ci/run` of revision 325dcd5, at the default build unless the row names
+`.ci/run` of revision 6e8b5c7, at the default build unless the row names
 another.
 
 | Figure | Target | Measured | Test |
