@@ -501,7 +501,7 @@ window back. `test_commands` ExpiriesBesideCrowd lets 32 open chunks expire
 while the crowd's decisions write deadlines in consecutive cycles.
 
 The figures below were measured by `make test`, run by `make coverage` in the
-`.ci/run` of revision 6e8b5c7, at the default build unless the row names
+`.ci/run` of revision b72049e, at the default build unless the row names
 another.
 
 | Figure | Target | Measured | Test |
@@ -547,7 +547,7 @@ waived, each row's test having passed on the unchanged tree first.
 Every unit that the change touched, synthesized alone at 128 slots and 128
 groups (`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`), keeps its worst stage at
 or below 1,500 ps, the largest being `sbr_slot_alloc` at 1,369.2 ps.
-`make gate` passed on revision 00648e1, whose RTL is that of 6e8b5c7
+`make gate` passed on revision fa79795, whose RTL is that of b72049e
 (544,168 cells). `make synth` at full size has no result on this RTL yet (known issues). No unit was laid out on this RTL (known
 issues). The details are in `syn/README.rst` section 8.
 
@@ -578,5 +578,5 @@ review or a feature not built, with its reason.
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
-| Full-size synthesis at one op per cycle | `make synth` at full size was started on revision d73b3c4, whose RTL is that of 6e8b5c7, and had not finished its technology mapping when this revision was written, so the one-op-per-cycle RTL has no full-size slack figure. The last full-size figure is that of the child-order revision, 892.4 ps (revision 2b57394). Every changed unit alone keeps its worst stage at or below 1,500 ps (`syn/README.rst` section 8.2). |
+| Full-size synthesis at one op per cycle | `make synth` at full size was started on revision 4078ead, whose RTL is that of b72049e, and had not finished its technology mapping when this revision was written, so the one-op-per-cycle RTL has no full-size slack figure. The last full-size figure is that of the child-order revision, 892.4 ps (revision 2b57394). Every changed unit alone keeps its worst stage at or below 1,500 ps (`syn/README.rst` section 8.2). |
 | Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model has no one-op-per-cycle run with child-order aborts, whose run did not fit in five minutes, and its bounds at one op per cycle are derived, not timed (`model/README.rst` section 5). |
