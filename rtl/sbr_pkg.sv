@@ -17,6 +17,9 @@
 `ifndef SBR_MAX_WINDOW
 `define SBR_MAX_WINDOW 16
 `endif
+`ifndef SBR_STREAMS
+`define SBR_STREAMS 1
+`endif
 
 package sbr_pkg;
 
@@ -30,6 +33,7 @@ package sbr_pkg;
     int unsigned MAX_CHILDREN;
     int unsigned STREAM_BITS;
     int unsigned MAX_WINDOW;
+    int unsigned STREAMS;
   } sbr_cfg_t;
 
   localparam sbr_cfg_t SBR_CFG = '{
@@ -37,7 +41,8 @@ package sbr_pkg;
       GROUPS: `SBR_GROUPS,
       MAX_CHILDREN: `SBR_MAX_CHILDREN,
       STREAM_BITS: `SBR_STREAM_BITS,
-      MAX_WINDOW: `SBR_MAX_WINDOW
+      MAX_WINDOW: `SBR_MAX_WINDOW,
+      STREAMS: `SBR_STREAMS
   };
 
   // Field widths at the largest build; smaller builds use the low bits
@@ -51,6 +56,8 @@ package sbr_pkg;
   localparam int LAP_W = 4;
   localparam int ROW_W = 4;
   localparam int POS_W = 4;
+  localparam int STREAM_W = 1;
+  localparam int MAX_STREAMS = 2;
   localparam int WLOG_W = 3;
   localparam int PORT_W = 8;
   localparam int MCG_W = 16;
@@ -111,6 +118,30 @@ package sbr_pkg;
 
   function automatic int beat_bytes(sbr_cfg_t cfg);
     return cfg.STREAM_BITS / 8;
+  endfunction
+
+  // Datapath rows. At two streams a datapath row is a double row, rows 2k
+  // and 2k + 1 of one packet, and a slot holds half as many of them.
+  function automatic int dp_bits(sbr_cfg_t cfg);
+    return cfg.STREAM_BITS * cfg.STREAMS;
+  endfunction
+
+  function automatic int dp_lanes(sbr_cfg_t cfg);
+    return lanes(cfg) * cfg.STREAMS;
+  endfunction
+
+  function automatic int dp_rows(sbr_cfg_t cfg);
+    return rows(cfg) / cfg.STREAMS;
+  endfunction
+
+  // Result packet buffers in the builder's pool
+  function automatic int packet_buffers(sbr_cfg_t cfg);
+    return (cfg.STREAMS > 1) ? 5 : 3;
+  endfunction
+
+  // Counter event sources: one ingress and one egress source per stream
+  function automatic int evt_sources(sbr_cfg_t cfg);
+    return EVT_SOURCES + 2 * (cfg.STREAMS - 1);
   endfunction
 
   function automatic int map_rows(sbr_cfg_t cfg);
@@ -413,6 +444,7 @@ package sbr_pkg;
     logic [PORT_W-1:0]      src_port;
     logic [LEN_W-1:0]       length;
     logic [ROW_W-1:0]       last_row;
+    logic [STREAM_W-1:0]    stream;
   } hdr_req_t;
 
   // ==========================================================================
@@ -530,6 +562,7 @@ package sbr_pkg;
     logic              park_valid;
     logic [SLOT_W-1:0] park_slot;
     logic [GEN_W-1:0]  park_gen;
+    logic [STREAM_W-1:0] stream;
   } decision_t;
 
   // End of one replay decision in the accumulator: the release of its
@@ -612,6 +645,7 @@ package sbr_pkg;
     logic [SEQ_W-1:0]   seq;
     logic               mcast;
     logic [DEST_W-1:0]  dest;
+    logic [STREAM_W-1:0] stream;
   } cnt_evt_t;
 
   typedef struct packed {
@@ -758,6 +792,11 @@ package sbr_pkg;
       return ROW_W'(length_less_one >> $clog2(lanes(cfg)));
     end
     return ROW_W'(length_less_one >> $clog2(beat_bytes(cfg)));
+  endfunction
+
+  // Last datapath row of a packet whose last stream row is last_row
+  function automatic logic [ROW_W-1:0] dp_last_row(sbr_cfg_t cfg, logic [ROW_W-1:0] last_row);
+    return (cfg.STREAMS > 1) ? (last_row >> 1) : last_row;
   endfunction
 
   function automatic tuser_out_t make_tuser(pkt_meta_t meta);

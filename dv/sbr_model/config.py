@@ -5,7 +5,7 @@
 import re
 from dataclasses import dataclass
 
-DEFINES = ("SBR_SLOTS", "SBR_GROUPS", "SBR_MAX_CHILDREN", "SBR_STREAM_BITS", "SBR_MAX_WINDOW")
+DEFINES = ("SBR_SLOTS", "SBR_GROUPS", "SBR_MAX_CHILDREN", "SBR_STREAM_BITS", "SBR_MAX_WINDOW", "SBR_STREAMS")
 
 
 @dataclass(frozen=True)
@@ -15,6 +15,7 @@ class Config:
     max_children: int = 64
     stream_bits: int = 1024
     max_window: int = 16
+    streams: int = 1
 
     @property
     def beat_bytes(self):
@@ -39,6 +40,7 @@ class Config:
             "SBR_MAX_CHILDREN": self.max_children,
             "SBR_STREAM_BITS": self.stream_bits,
             "SBR_MAX_WINDOW": self.max_window,
+            "SBR_STREAMS": self.streams,
         }
 
     @classmethod
@@ -50,6 +52,7 @@ class Config:
             max_children=int(defines.get("SBR_MAX_CHILDREN", base.max_children)),
             stream_bits=int(defines.get("SBR_STREAM_BITS", base.stream_bits)),
             max_window=int(defines.get("SBR_MAX_WINDOW", base.max_window)),
+            streams=int(defines.get("SBR_STREAMS", base.streams)),
         )
 
     @classmethod
