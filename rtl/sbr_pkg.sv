@@ -433,6 +433,7 @@ package sbr_pkg;
   // ==========================================================================
 
   typedef struct packed {
+    logic [STREAM_W-1:0]    stream;
     logic [GROUP_W-1:0]     group;
     logic [EPOCH_W-1:0]     epoch;
     logic [SEQ_W-1:0]       seq;
@@ -444,7 +445,6 @@ package sbr_pkg;
     logic [PORT_W-1:0]      src_port;
     logic [LEN_W-1:0]       length;
     logic [ROW_W-1:0]       last_row;
-    logic [STREAM_W-1:0]    stream;
   } hdr_req_t;
 
   // ==========================================================================
@@ -546,23 +546,23 @@ package sbr_pkg;
 
   // Header decision for one ingress header, in header order
   typedef struct packed {
-    logic              accept;
-    logic              overwrite;
-    logic              complete;
-    logic [SLOT_W-1:0] slot;
-    logic [GEN_W-1:0]  gen;
-    red_op_e           opcode;
-    dtype_e            dtype;
-    logic [ROW_W-1:0]  last_row;
-    pkt_meta_t         meta;
+    logic [STREAM_W-1:0] stream;
+    logic                accept;
+    logic                overwrite;
+    logic                complete;
+    logic [SLOT_W-1:0]   slot;
+    logic [GEN_W-1:0]    gen;
+    red_op_e             opcode;
+    dtype_e              dtype;
+    logic [ROW_W-1:0]    last_row;
+    pkt_meta_t           meta;
     // A replay takes no ingress rows: it reads park_slot and folds each row
     // into slot. park_valid says the replay owns park_slot, which the
     // accumulator releases once, whatever becomes of the replay.
-    logic              replay;
-    logic              park_valid;
-    logic [SLOT_W-1:0] park_slot;
-    logic [GEN_W-1:0]  park_gen;
-    logic [STREAM_W-1:0] stream;
+    logic                replay;
+    logic                park_valid;
+    logic [SLOT_W-1:0]   park_slot;
+    logic [GEN_W-1:0]    park_gen;
   } decision_t;
 
   // End of one replay decision in the accumulator: the release of its
@@ -635,17 +635,17 @@ package sbr_pkg;
   // A retransmitted header counts in GRP_RETRANSMITS as well as by its kind,
   // in one event, so a header op never needs a second event cycle
   typedef struct packed {
-    cnt_kind_e          kind;
-    logic               group_valid;
-    logic [GROUP_W-1:0] group;
-    drop_e              reason;
-    event_code_e        fault;
-    logic               retransmit;
-    logic [SLOT_W-1:0]  slot;
-    logic [SEQ_W-1:0]   seq;
-    logic               mcast;
-    logic [DEST_W-1:0]  dest;
     logic [STREAM_W-1:0] stream;
+    cnt_kind_e           kind;
+    logic                group_valid;
+    logic [GROUP_W-1:0]  group;
+    drop_e               reason;
+    event_code_e         fault;
+    logic                retransmit;
+    logic [SLOT_W-1:0]   slot;
+    logic [SEQ_W-1:0]    seq;
+    logic                mcast;
+    logic [DEST_W-1:0]   dest;
   } cnt_evt_t;
 
   typedef struct packed {
