@@ -20,6 +20,7 @@ GROUP_CFG = [
 ]
 
 HDR_REQ = [
+    ("stream", 1),
     ("group", 10),
     ("epoch", 16),
     ("seq", 32),
