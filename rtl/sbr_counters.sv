@@ -9,32 +9,32 @@ module sbr_counters
     parameter type      cnt_evt_t    = sbr_pkg::cnt_evt_t,
     parameter type      cnt_rd_req_t = sbr_pkg::cnt_rd_req_t
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    output logic                          init_done,
-    input  logic        [EVT_SOURCES-1:0] evt_valid,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    output logic                               init_done,
+    input  logic        [evt_sources(CFG)-1:0] evt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Slot and sequence are for the event queue only
-    input  cnt_evt_t                      evt                    [EVT_SOURCES],
+    input  cnt_evt_t                           evt                    [evt_sources(CFG)],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          park_event,
-    input  logic                          replay_event,
-    input  logic                          clear_valid,
-    input  logic        [    GROUP_W-1:0] clear_group,
-    input  logic                          free_valid,
-    input  logic        [    GROUP_W-1:0] free_group,
-    input  logic                          rd_valid,
-    input  cnt_rd_req_t                   rd_req,
-    output logic                          rd_rsp_valid,
-    output logic        [           31:0] rd_rsp_data,
-    output logic                          ecc_corrected_pulse,
-    output logic                          ecc_uncorrectable_pulse
+    input  logic                               park_event,
+    input  logic                               replay_event,
+    input  logic                               clear_valid,
+    input  logic        [         GROUP_W-1:0] clear_group,
+    input  logic                               free_valid,
+    input  logic        [         GROUP_W-1:0] free_group,
+    input  logic                               rd_valid,
+    input  cnt_rd_req_t                        rd_req,
+    output logic                               rd_rsp_valid,
+    output logic        [                31:0] rd_rsp_data,
+    output logic                               ecc_corrected_pulse,
+    output logic                               ecc_uncorrectable_pulse
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  localparam int Sources = EVT_SOURCES;
+  localparam int Sources = evt_sources(CFG);
   localparam int GroupBits = $clog2(CFG.GROUPS);
   localparam int IndexBits = $clog2(GROUP_COUNTERS);
   localparam int CountersW = GROUP_COUNTERS * 32;
@@ -44,8 +44,9 @@ module sbr_counters
   // Every source may send an event in every cycle, and the per-group RMW
   // takes one bump per cycle. Header bumps (ingress drops and tracker
   // decisions, a retransmission inside its header's event) number one per
-  // header, and headers enter at most every other cycle, so the queues only
-  // absorb bursts such as the tracker deciding the waiting headers back to back.
+  // header, and each stream takes a header at most every other cycle, so the
+  // queues absorb bursts such as the tracker deciding the waiting headers back
+  // to back.
   localparam int SourceQueueDepth = 16;
   localparam int ClearQueueDepth = 4;
 
@@ -63,6 +64,7 @@ module sbr_counters
   } rmw_e;
 
   typedef struct packed {
+    logic               second;
     cnt_kind_e          kind;
     logic               group_valid;
     logic [GROUP_W-1:0] group;
@@ -114,6 +116,7 @@ module sbr_counters
       replay_event_q <= replay_event;
       for (int s = 0; s < Sources; s++) begin
         if (evt_valid[s]) begin
+          in_evt_q[s].second      <= (CFG.STREAMS > 1) && (evt[s].stream != '0);
           in_evt_q[s].kind        <= evt[s].kind;
           in_evt_q[s].group_valid <= evt[s].group_valid;
           in_evt_q[s].group       <= evt[s].group;
@@ -151,7 +154,7 @@ module sbr_counters
       index         = '0;
       bump[s].group = e.group[GroupBits-1:0];
       case (e.kind)
-        CE_ACCEPTED:   index = IndexBits'(PC_PACKETS);
+        CE_ACCEPTED: index = IndexBits'(PC_PACKETS);
         CE_DROP: begin
           // An answered retransmission is not an error drop, and a header that
           // names no usable group counts for none
@@ -171,8 +174,10 @@ module sbr_counters
       bump_valid[s] = in_valid_q[s] && known && e.group_valid && (32'(e.group) < CFG.GROUPS);
 
       if (in_valid_q[s]) begin
-        global_hit[GC_PACKETS_IN][s]        = (e.kind == CE_PACKET_IN);
-        global_hit[GC_PACKETS_OUT][s]       = (e.kind == CE_PACKET_OUT);
+        global_hit[GC_PACKETS_IN][s]        = (e.kind == CE_PACKET_IN) && !e.second;
+        global_hit[GC_PACKETS_OUT][s]       = (e.kind == CE_PACKET_OUT) && !e.second;
+        global_hit[GC_PACKETS_IN1][s]       = (e.kind == CE_PACKET_IN) && e.second;
+        global_hit[GC_PACKETS_OUT1][s]      = (e.kind == CE_PACKET_OUT) && e.second;
         global_hit[GC_ECC_CORRECTED][s]     = (e.fault == EV_ECC_CORRECTED);
         global_hit[GC_ECC_UNCORRECTABLE][s] = (e.fault == EV_ECC_UNCORRECTABLE);
         global_hit[GC_FRAMING][s]           = (e.fault == EV_FRAMING);

@@ -5,31 +5,28 @@
 module sbr_event_queue
   import sbr_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */
-    // The queue is sized by the package; the parameter keeps every unit alike
     parameter sbr_cfg_t CFG         = SBR_CFG,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type      cnt_evt_t   = sbr_pkg::cnt_evt_t,
     parameter type      event_rec_t = sbr_pkg::event_rec_t
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic       [EVT_SOURCES-1:0] evt_valid,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic       [evt_sources(CFG)-1:0] evt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Counter kind and drop reason are for the counters only
-    input  cnt_evt_t                     evt       [EVT_SOURCES],
+    // Stream, counter kind and drop reason are for the counters only
+    input  cnt_evt_t                          evt       [evt_sources(CFG)],
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         head_valid,
-    output event_rec_t                   head,
-    input  logic                         pop,
-    output logic                         pushed,
-    output logic                         overflow
+    output logic                              head_valid,
+    output event_rec_t                        head,
+    input  logic                              pop,
+    output logic                              pushed,
+    output logic                              overflow
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  localparam int Sources = EVT_SOURCES;
+  localparam int Sources = evt_sources(CFG);
   localparam int Depth = EVENT_QUEUE_DEPTH;
   localparam int PtrW = $clog2(Depth);
   localparam int CountW = $clog2(Depth + 1);

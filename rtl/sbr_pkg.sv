@@ -679,7 +679,10 @@ package sbr_pkg;
   localparam int GC_PACKETS_OUT = 6;
   localparam int GC_PARKS = 7;
   localparam int GC_REPLAYS = 8;
-  localparam int GLOBAL_COUNTERS = 9;
+  // Packets of stream 1, which stay 0 at one stream
+  localparam int GC_PACKETS_IN1 = 9;
+  localparam int GC_PACKETS_OUT1 = 10;
+  localparam int GLOBAL_COUNTERS = 11;
 
   // Per-group counter indices (CR_GROUP)
   localparam int PC_PACKETS = 0;

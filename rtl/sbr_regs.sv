@@ -49,7 +49,7 @@ module sbr_regs
     input  logic         [                    QUOTA_W-1:0] grp_status_quota,
     input  group_state_e                                   grp_status_state,
     input  logic                                           grp_status_child_order,
-    output logic                                           ingress_enable,
+    output logic         [                CFG.STREAMS-1:0] ingress_enable,
     output logic         [                           23:0] wrr_weights,
     output err_inject_t                                    err_inject,
     input  logic                                           err_inject_used,
@@ -121,6 +121,14 @@ module sbr_regs
   localparam logic [1:0] RespSlverr = 2'b10;
 
   localparam int WordW = AXIL_ADDR_W - 2;
+
+  // One ingress enable per stream, all set by reset
+  localparam int Streams = CFG.STREAMS;
+  localparam logic [Streams-1:0] CtrlReset = '1;
+
+  // The stream-1 counters sit above the others and read 0 at one stream
+  // without asking the counters, so a one-stream read keeps its timing
+  localparam int GlobalCounters = (Streams > 1) ? GLOBAL_COUNTERS : GC_PACKETS_IN1;
 
   // ==========================================================================
   // Port enable after reset
@@ -216,7 +224,7 @@ module sbr_regs
   // Control and staging registers
   // ==========================================================================
 
-  logic                  ctrl_q;
+  logic [   Streams-1:0] ctrl_q;
   logic [          23:0] wrr_q;
   logic [   IntBits-1:0] int_enable_q;
   logic [          31:0] cmd_q           [CmdRegs];
@@ -232,7 +240,7 @@ module sbr_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_q          <= 1'b1;
+      ctrl_q          <= CtrlReset;
       wrr_q           <= WrrReset;
       int_enable_q    <= '0;
       err_inject_q    <= '0;
@@ -242,7 +250,8 @@ module sbr_regs
       end
     end else begin
       if (wr_ctrl) begin
-        ctrl_q <= (ctrl_q & ~strobe_mask[0]) | (w_data_q[0] & strobe_mask[0]);
+        ctrl_q <= (ctrl_q & ~strobe_mask[Streams-1:0]) |
+            (w_data_q[Streams-1:0] & strobe_mask[Streams-1:0]);
       end
       if (wr_wrr) begin
         wrr_q <= (wrr_q & ~strobe_mask[23:0]) | (w_data_q[23:0] & strobe_mask[23:0]);
@@ -382,7 +391,7 @@ module sbr_regs
       read_counter      = 1'b1;
       counter_req.space = CR_DROP;
       counter_req.index = 5'(drop_index);
-    end else if (32'(global_index) < GLOBAL_COUNTERS) begin
+    end else if (32'(global_index) < GlobalCounters) begin
       read_counter      = 1'b1;
       counter_req.space = CR_GLOBAL;
       counter_req.index = 5'(global_index);
@@ -407,7 +416,9 @@ module sbr_regs
       end
       AddrCtrl[AXIL_ADDR_W-1:2]:         read_value = 32'(ctrl_q);
       AddrStatus[AXIL_ADDR_W-1:2]: begin
-        read_value = {28'd0, event_valid, compl_valid, (cmd_free == '0), init_done};
+        read_value = {
+          26'd0, 2'(Streams - 1), event_valid, compl_valid, (cmd_free == '0), init_done
+        };
       end
       AddrWrrWeights[AXIL_ADDR_W-1:2]:   read_value = {8'h00, wrr_q};
       AddrTickDiv[AXIL_ADDR_W-1:2]:      read_value = 32'(TICK_CYCLES);

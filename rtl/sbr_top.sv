@@ -58,6 +58,7 @@ module sbr_top
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int SumW = Lanes * WORD_W;
+  localparam int EventInputs = evt_sources(CFG);
 
   // ==========================================================================
   // Reset and initialization
@@ -242,7 +243,7 @@ module sbr_top
   logic                           notify_credit;
 
   // Registers and command engine
-  logic                           ingress_enable;
+  logic         [CFG.STREAMS-1:0] ingress_enable;
   logic         [           23:0] wrr_weights;
   logic                           cmd_push_valid;
   logic                           cmd_push_ready;
@@ -255,8 +256,8 @@ module sbr_top
   logic                           compl_pushed;
 
   // Counters and events
-  logic         [EVT_SOURCES-1:0] evt_valid;
-  cnt_evt_t                       evt                     [EVT_SOURCES];
+  logic         [EventInputs-1:0] evt_valid;
+  cnt_evt_t                       evt                     [EventInputs];
   logic                           cnt_rd_valid;
   cnt_rd_req_t                    cnt_rd_req;
   logic                           cnt_rd_rsp_valid;
@@ -278,6 +279,11 @@ module sbr_top
   localparam int EvBuilder = 3;
   localparam int EvReliability = 4;
   localparam int EvEgress = 5;
+  /* verilator lint_off UNUSEDPARAM */
+  // Stream-1 sources exist at two streams only
+  localparam int EvIngress1 = 6;
+  localparam int EvEgress1 = 7;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Per-group counters restart on create
   assign cnt_clear_valid = cmd_rsp_valid && !cmd_rsp.is_walk && (cmd_rsp.cmd == CO_CREATE) &&

@@ -4,39 +4,43 @@
 
 module sbr_counters_tb
   import sbr_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
-    output logic                                init_done,
-    input  logic [EVT_SOURCES-1:0]              evt_valid,
-    input  logic [EVT_SOURCES-1:0][        2:0] evt_kind,
-    input  logic [EVT_SOURCES-1:0]              evt_group_valid,
-    input  logic [EVT_SOURCES-1:0][GROUP_W-1:0] evt_group,
-    input  logic [EVT_SOURCES-1:0][        4:0] evt_reason,
-    input  logic [EVT_SOURCES-1:0][        7:0] evt_fault,
-    input  logic [EVT_SOURCES-1:0]              evt_retransmit,
-    input  logic                                park_event,
-    input  logic                                replay_event,
-    input  logic                                clear_valid,
-    input  logic [    GROUP_W-1:0]              clear_group,
-    input  logic                                free_valid,
-    input  logic [    GROUP_W-1:0]              free_group,
-    input  logic                                rd_valid,
-    input  logic [            1:0]              rd_space,
-    input  logic [    GROUP_W-1:0]              rd_group,
-    input  logic [            4:0]              rd_index,
-    output logic                                rd_rsp_valid,
-    output logic [           31:0]              rd_rsp_data,
-    output logic                                ecc_corrected_pulse,
-    output logic                                ecc_uncorrectable_pulse
+#(
+    parameter int Sources = evt_sources(SBR_CFG)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    output logic                            init_done,
+    input  logic [Sources-1:0]              evt_valid,
+    input  logic [Sources-1:0]              evt_stream,
+    input  logic [Sources-1:0][        2:0] evt_kind,
+    input  logic [Sources-1:0]              evt_group_valid,
+    input  logic [Sources-1:0][GROUP_W-1:0] evt_group,
+    input  logic [Sources-1:0][        4:0] evt_reason,
+    input  logic [Sources-1:0][        7:0] evt_fault,
+    input  logic [Sources-1:0]              evt_retransmit,
+    input  logic                            park_event,
+    input  logic                            replay_event,
+    input  logic                            clear_valid,
+    input  logic [GROUP_W-1:0]              clear_group,
+    input  logic                            free_valid,
+    input  logic [GROUP_W-1:0]              free_group,
+    input  logic                            rd_valid,
+    input  logic [        1:0]              rd_space,
+    input  logic [GROUP_W-1:0]              rd_group,
+    input  logic [        4:0]              rd_index,
+    output logic                            rd_rsp_valid,
+    output logic [       31:0]              rd_rsp_data,
+    output logic                            ecc_corrected_pulse,
+    output logic                            ecc_uncorrectable_pulse
 );
 
-  cnt_evt_t    evt[EVT_SOURCES];
+  cnt_evt_t    evt[Sources];
   cnt_rd_req_t rd_req;
 
   always_comb begin
-    for (int s = 0; s < EVT_SOURCES; s++) begin
+    for (int s = 0; s < Sources; s++) begin
       evt[s]             = '0;
+      evt[s].stream      = evt_stream[s];
       evt[s].kind        = cnt_kind_e'(evt_kind[s]);
       evt[s].group_valid = evt_group_valid[s];
       evt[s].group       = evt_group[s];

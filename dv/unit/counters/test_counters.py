@@ -10,7 +10,6 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 GROUPS = 64
-SOURCES = 6
 SEED = 0xC0C7
 MASK32 = 0xFFFFFFFF
 
@@ -28,7 +27,10 @@ GROUP_ERROR_CODES = (ECC_CORRECTED, ECC_UNCORRECTABLE, FRAMING, TIMEOUT, EXPIRED
 SPACE_GROUP, SPACE_DROP, SPACE_GLOBAL = 0, 1, 2
 GRP_PACKETS, GRP_DROPS, GRP_RETRANSMITS, GRP_ERRORS = range(4)
 G_ECC_CORRECTED, G_ECC_UNCORRECTABLE, G_FRAMING, G_COPY_DROPS, G_NOTIFY_DROPS, \
-    G_PACKETS_IN, G_PACKETS_OUT, G_PARKS, G_REPLAYS = range(9)
+    G_PACKETS_IN, G_PACKETS_OUT, G_PARKS, G_REPLAYS, G_PACKETS_IN1, G_PACKETS_OUT1 = range(11)
+GLOBALS = 11
+PACKETS_IN = (G_PACKETS_IN, G_PACKETS_IN1)
+PACKETS_OUT = (G_PACKETS_OUT, G_PACKETS_OUT1)
 GLOBAL_OF_CODE = {ECC_CORRECTED: G_ECC_CORRECTED, ECC_UNCORRECTABLE: G_ECC_UNCORRECTABLE,
                   FRAMING: G_FRAMING, COPY_DROPPED: G_COPY_DROPS,
                   NOTIFY_DROPPED: G_NOTIFY_DROPS}
@@ -45,7 +47,7 @@ class CounterModel:
         self.group = [[0] * 4 for _ in range(GROUPS)]
         self.live = [False] * GROUPS
         self.drops = [0] * DROP_REASONS
-        self.globals = [0] * 9
+        self.globals = [0] * GLOBALS
 
     def create(self, group):
         self.group[group] = [0] * 4
@@ -62,9 +64,9 @@ class CounterModel:
     def apply(self, event):
         kind, reason, code = event["kind"], event["reason"], event["fault"]
         if kind == KIND_PACKET_IN:
-            self.globals[G_PACKETS_IN] += 1
+            self.globals[PACKETS_IN[event["stream"]]] += 1
         if kind == KIND_PACKET_OUT:
-            self.globals[G_PACKETS_OUT] += 1
+            self.globals[PACKETS_OUT[event["stream"]]] += 1
         if code in GLOBAL_OF_CODE:
             self.globals[GLOBAL_OF_CODE[code]] += 1
         retransmission = False
@@ -85,10 +87,13 @@ class CounterModel:
             self.bump(event, GRP_RETRANSMITS)
 
 
-def random_event(rng, source_kinds):
-    kind = rng.choice(source_kinds)
-    event = dict(kind=kind, group_valid=1, group=rng.randrange(GROUPS), reason=0, fault=0,
-                 retransmit=0)
+def random_event(rng, source, streams=1):
+    kind = rng.choice(SOURCE_KINDS[source])
+    stream = SOURCE_STREAMS[source] if streams > 1 else 0
+    if stream is None:
+        stream = rng.randrange(streams)
+    event = dict(kind=kind, stream=stream, group_valid=1, group=rng.randrange(GROUPS),
+                 reason=0, fault=0, retransmit=0)
     if rng.random() < 0.05:
         event["group"] = rng.randrange(GROUPS, 1 << 10)
     if rng.random() < 0.03:
@@ -104,7 +109,8 @@ def random_event(rng, source_kinds):
     return event
 
 
-# What each source of the engine sends, by source index
+# What each source of the engine sends, by source index: ingress, tracker,
+# accumulator, builder, reliability, egress, then ingress and egress of stream 1
 SOURCE_KINDS = [
     [KIND_PACKET_IN, KIND_DROP],
     [KIND_ACCEPTED, KIND_DROP, KIND_ERROR],
@@ -112,7 +118,12 @@ SOURCE_KINDS = [
     [KIND_ERROR],
     [KIND_NONE],
     [KIND_PACKET_OUT],
+    [KIND_PACKET_IN, KIND_DROP],
+    [KIND_PACKET_OUT],
 ]
+
+# Stream of each source's events at two streams; None for the header's stream
+SOURCE_STREAMS = [0, None, None, 0, 0, 0, 1, 1]
 
 # ----------------------------------------------------------------------------
 # Harness
@@ -124,13 +135,15 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.model = CounterModel()
+        self.sources = len(dut.evt_valid)
+        self.streams = 2 if self.sources > len(SOURCE_KINDS) - 2 else 1
         self.ecc_cycles = [0, 0]
         self.ecc_pulses = [0, 0]
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        for name in ("evt_valid", "evt_kind", "evt_group_valid", "evt_group", "evt_reason",
+        for name in ("evt_valid", "evt_stream", "evt_kind", "evt_group_valid", "evt_group", "evt_reason",
                      "evt_fault", "evt_retransmit", "park_event", "replay_event",
                      "clear_valid", "clear_group", "free_valid", "free_group", "rd_valid",
                      "rd_space", "rd_group", "rd_index"):
@@ -158,10 +171,11 @@ class Bench:
         """Drives one cycle of events, a dict from source to event."""
         dut = self.dut
         await FallingEdge(dut.clk)
-        fields = {name: 0 for name in ("valid", "kind", "group_valid", "group", "reason",
-                                       "fault", "retransmit")}
+        fields = {name: 0 for name in ("valid", "stream", "kind", "group_valid", "group",
+                                       "reason", "fault", "retransmit")}
         for source, event in events.items():
             fields["valid"] |= 1 << source
+            fields["stream"] |= event["stream"] << source
             fields["kind"] |= event["kind"] << (3 * source)
             fields["group_valid"] |= event["group_valid"] << source
             fields["group"] |= event["group"] << (10 * source)
@@ -230,7 +244,7 @@ class Bench:
             got = await self.read(SPACE_DROP, reason)
             want = self.model.drops[reason] & MASK32
             assert got == want, f"{label}: drop reason {reason}: {got} != {want}"
-        for index in range(9):
+        for index in range(GLOBALS):
             got = await self.read(SPACE_GLOBAL, index)
             want = self.model.globals[index] & MASK32
             assert got == want, f"{label}: global counter {index}: {got} != {want}"
@@ -254,14 +268,14 @@ class Bench:
 
 @cocotb.test()
 async def every_source_every_cycle(dut):
-    """Bursts with an event from all six sources in every cycle, then a drain."""
+    """Bursts with an event from every source in every cycle, then a drain."""
     rng = random.Random(SEED)
     bench = Bench(dut)
     await bench.start()
     await bench.create_groups(rng)
     for _ in range(12):
         for _ in range(rng.randint(4, 12)):
-            events = {s: random_event(rng, SOURCE_KINDS[s]) for s in range(SOURCES)}
+            events = {s: random_event(rng, s, bench.streams) for s in range(bench.sources)}
             await bench.cycle(events, park=rng.getrandbits(1), replay=rng.getrandbits(1))
         await bench.idle(rng.randint(60, 90))
     await bench.check_all("bursts")
@@ -277,8 +291,8 @@ async def one_group_back_to_back(dut):
     group = next(g for g in range(GROUPS) if bench.model.live[g])
     for _ in range(10):
         events = {}
-        for s in range(SOURCES):
-            event = random_event(rng, SOURCE_KINDS[s])
+        for s in range(bench.sources):
+            event = random_event(rng, s, bench.streams)
             event.update(group=group, group_valid=1)
             events[s] = event
         await bench.cycle(events)
@@ -292,7 +306,7 @@ async def retransmissions_in_one_event(dut):
     bench = Bench(dut)
     await bench.start()
     await bench.command(3)
-    header = dict(kind=KIND_ACCEPTED, group_valid=1, group=3, reason=0, fault=0, retransmit=1)
+    header = dict(kind=KIND_ACCEPTED, stream=0, group_valid=1, group=3, reason=0, fault=0, retransmit=1)
     answered = dict(header, kind=KIND_DROP, reason=DROP_RETRANSMIT)
     duplicate = dict(header, kind=KIND_DROP, reason=13)
     for events in ({1: header}, {1: answered}, {1: duplicate},
@@ -313,12 +327,12 @@ async def tracker_at_one_op_per_cycle(dut):
     for cycle in range(3000):
         events = {}
         if cycle % 16 < 8:
-            events[1] = random_event(rng, SOURCE_KINDS[1])
+            events[1] = random_event(rng, 1, bench.streams)
         if cycle % 2 == 0 and rng.random() < 0.5:
-            events[0] = random_event(rng, SOURCE_KINDS[0])
-        for s in range(2, SOURCES):
+            events[0] = random_event(rng, 0, bench.streams)
+        for s in range(2, bench.sources):
             if rng.random() < 0.03:
-                events[s] = random_event(rng, SOURCE_KINDS[s])
+                events[s] = random_event(rng, s, bench.streams)
         await bench.cycle(events)
     await bench.check_all("tracker rate")
 
@@ -332,7 +346,7 @@ async def free_and_create_between_bursts(dut):
     await bench.create_groups(rng)
     for round_index in range(4):
         for _ in range(8):
-            events = {s: random_event(rng, SOURCE_KINDS[s]) for s in range(SOURCES)}
+            events = {s: random_event(rng, s, bench.streams) for s in range(bench.sources)}
             await bench.cycle(events)
         await bench.idle(70)
         victims = rng.sample(range(GROUPS), 6)
@@ -342,18 +356,67 @@ async def free_and_create_between_bursts(dut):
     await bench.check_all("free and create")
 
 
+@cocotb.test()
+async def streams_counted_apart(dut):
+    """Stream-1 packets count in PACKETS_IN1 and PACKETS_OUT1, also beside stream 0."""
+    rng = random.Random(SEED + 5)
+    bench = Bench(dut)
+    await bench.start()
+    assert bench.streams == 2, f"{bench.sources} event sources, not a two-stream build"
+    await bench.create_groups(rng)
+    group = next(g for g in range(GROUPS) if bench.model.live[g])
+
+    def packet(kind, stream):
+        return dict(kind=kind, stream=stream, group_valid=1, group=group, reason=0, fault=0,
+                    retransmit=0)
+
+    # stream 1 alone, then both streams in one cycle
+    for _ in range(7):
+        await bench.cycle({6: packet(KIND_PACKET_IN, 1), 7: packet(KIND_PACKET_OUT, 1)})
+    for _ in range(4):
+        await bench.cycle({0: packet(KIND_PACKET_IN, 0), 5: packet(KIND_PACKET_OUT, 0),
+                           6: packet(KIND_PACKET_IN, 1), 7: packet(KIND_PACKET_OUT, 1)})
+
+    # stream-1 headers decided by the tracker and dropped at stream-1 ingress
+    await bench.cycle({1: packet(KIND_ACCEPTED, 1),
+                       6: dict(packet(KIND_DROP, 1), reason=DROP_RETRANSMIT, retransmit=1)})
+    await bench.idle(40)
+    for index, want in ((G_PACKETS_IN, 4), (G_PACKETS_OUT, 4), (G_PACKETS_IN1, 11),
+                        (G_PACKETS_OUT1, 11)):
+        got = await bench.read(SPACE_GLOBAL, index)
+        assert got == want, f"global counter {index}: {got} != {want}"
+    assert await bench.read(SPACE_DROP, DROP_RETRANSMIT) == 1
+    assert await bench.read(SPACE_GROUP, GRP_PACKETS, group) == 1
+    assert await bench.read(SPACE_GROUP, GRP_RETRANSMITS, group) == 1
+    await bench.check_all("directed")
+
+    for _ in range(10):
+        for _ in range(rng.randint(4, 12)):
+            events = {s: random_event(rng, s, bench.streams) for s in range(bench.sources)}
+            await bench.cycle(events)
+        await bench.idle(rng.randint(60, 90))
+    await bench.check_all("two-stream bursts")
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
 
+ONE_STREAM_TESTS = ["every_source_every_cycle", "one_group_back_to_back",
+                    "retransmissions_in_one_event", "tracker_at_one_op_per_cycle",
+                    "free_and_create_between_bursts"]
+TWO_STREAM_TESTS = ["every_source_every_cycle", "tracker_at_one_op_per_cycle",
+                    "streams_counted_apart"]
 
-def test_counters():
+
+
+def run(streams, tests):
     from cocotb_tools import runner as cocotb_runner
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     here = Path(__file__).resolve().parent
     root = here.parents[2]
-    build = root / "build" / "unit" / "counters"
+    build = root / "build" / "unit" / ("counters" if streams == 1 else f"counters_s{streams}")
     rtl = root / "rtl"
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
@@ -362,17 +425,26 @@ def test_counters():
             "sbr_counters")] + [here / "sbr_counters_tb.sv"],
         hdl_toplevel="sbr_counters_tb",
         build_dir=build,
-        defines={"SBR_GROUPS": GROUPS},
+        defines={"SBR_GROUPS": GROUPS, "SBR_STREAMS": streams},
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
         timescale=("1ns", "1ps"),
     )
     results = sim.test(
         test_module="test_counters",
         hdl_toplevel="sbr_counters_tb",
+        testcase=tests,
         build_dir=build,
         test_dir=here,
         results_xml=str(build / "results.xml"),
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+29"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 5 and failed == 0
+    assert total == len(tests) and failed == 0
+
+
+def test_counters():
+    run(1, ONE_STREAM_TESTS)
+
+
+def test_counters_two_streams():
+    run(2, TWO_STREAM_TESTS)
