@@ -51,6 +51,9 @@
 #define SBR_PACKETS_OUT            0x198u
 #define SBR_PARKS                  0x19Cu
 #define SBR_REPLAYS                0x1A0u
+/* packets of stream 1, 0 at one stream */
+#define SBR_PACKETS_IN1            0x1A4u
+#define SBR_PACKETS_OUT1           0x1A8u
 
 #define SBR_REG_WINDOW_BYTES       0x1000u
 #define SBR_ID_VALUE               0x53425231u
@@ -71,14 +74,17 @@
 #define SBR_CFG1_STREAM_BITS_SHIFT    16
 #define SBR_CFG1_STREAM_BITS_MASK     0xFFFF0000u
 
-/* CTRL */
+/* CTRL, one ingress enable per stream (bit 1 reads 0 at one stream) */
 #define SBR_CTRL_INGRESS_ENABLE       0x00000001u
+#define SBR_CTRL_INGRESS_ENABLE1      0x00000002u
 
 /* STATUS */
 #define SBR_STATUS_INIT_DONE          0x00000001u
 #define SBR_STATUS_CMD_QUEUE_FULL     0x00000002u
 #define SBR_STATUS_COMPL_NONEMPTY     0x00000004u
 #define SBR_STATUS_EVENT_NONEMPTY     0x00000008u
+#define SBR_STATUS_STREAMS_M1_SHIFT   4
+#define SBR_STATUS_STREAMS_M1_MASK    0x00000030u
 
 /* WRR_WEIGHTS */
 #define SBR_WRR_RESULTS_SHIFT         0

@@ -49,13 +49,18 @@ PACKETS_IN = 0x194
 PACKETS_OUT = 0x198
 PARKS = 0x19C
 REPLAYS = 0x1A0
+PACKETS_IN1 = 0x1A4
+PACKETS_OUT1 = 0x1A8
+
+# Packet counters by stream
+PACKETS_IN_OF = (PACKETS_IN, PACKETS_IN1)
+PACKETS_OUT_OF = (PACKETS_OUT, PACKETS_OUT1)
 
 def drop_count(reason):
     return DROP_COUNT_BASE + 4 * reason
 
 
 ID_VALUE = 0x53425231
-CTRL_RESET = 0x1
 WRR_RESET = 0x00010204
 TICK_CYCLES = 256
 
@@ -73,6 +78,29 @@ STATUS_INIT_DONE = 1 << 0
 STATUS_CMD_FULL = 1 << 1
 STATUS_COMPL_NONEMPTY = 1 << 2
 STATUS_EVENT_NONEMPTY = 1 << 3
+STATUS_STREAMS_SHIFT = 4
+STATUS_STREAMS_MASK = 0x3 << STATUS_STREAMS_SHIFT
+
+# CTRL holds one ingress enable per stream, bit s for stream s
+CTRL_INGRESS_ENABLE = (1 << 0, 1 << 1)
+
+
+def ctrl_reset(streams):
+    """CTRL after reset: every stream's ingress enabled."""
+    return (1 << streams) - 1
+
+
+def status_streams(streams):
+    """The STATUS field that reports the stream count, which holds STREAMS - 1."""
+    return (streams - 1) << STATUS_STREAMS_SHIFT
+
+
+def cfg0(config):
+    return (config.groups << 16) | config.slots
+
+
+def cfg1(config):
+    return (config.stream_bits << 16) | (config.max_window << 8) | config.max_children
 
 INT_COMPLETION = 1 << 0
 INT_EVENT = 1 << 1

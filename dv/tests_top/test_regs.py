@@ -91,3 +91,51 @@ class InterruptSources(SbrTest):
         await self.csr.write32(regs.INT_STATUS, 0x3F)
         if await self.csr.read32(regs.INT_STATUS) != 0 or await self.irq():
             raise TestFailure("interrupt status not clear after the final W1C")
+
+
+@pyuvm.test()
+class StreamRegisters(SbrTest):
+    """STATUS stream count, one CTRL enable per stream and the packet counters of each stream."""
+
+    async def body(self):
+        config = self.config
+        streams = config.streams
+        enables = regs.ctrl_reset(streams)
+
+        # build values
+        status = await self.csr.read32(regs.STATUS)
+        if status & regs.STATUS_STREAMS_MASK != regs.status_streams(streams):
+            raise TestFailure(f"STATUS 0x{status:08x} at {streams} streams")
+        if not status & regs.STATUS_INIT_DONE:
+            raise TestFailure(f"STATUS 0x{status:08x} without init_done")
+        value = await self.csr.read32(regs.CFG1)
+        if value != regs.cfg1(config):
+            raise TestFailure(f"CFG1 reads 0x{value:08x}, expected 0x{regs.cfg1(config):08x}")
+
+        # one writable enable per stream
+        value = await self.csr.read32(regs.CTRL)
+        if value != enables:
+            raise TestFailure(f"CTRL reads 0x{value:08x} after reset, expected 0x{enables:x}")
+        for written in (0, regs.CTRL_INGRESS_ENABLE[1], regs.CTRL_INGRESS_ENABLE[0], 0xFFFFFFFF):
+            await self.csr.write32(regs.CTRL, written)
+            value = await self.csr.read32(regs.CTRL)
+            if value != written & enables:
+                raise TestFailure(f"CTRL reads 0x{value:08x} after 0x{written:08x}")
+        await self.csr.write32(regs.CTRL, enables)
+
+        # packets of one chunk on stream 0
+        await self.create(6, children=3, window_log2=1, quota=2)
+        for child in range(3):
+            self.send(6, 0, child, ones(256))
+        await self.drained(200)
+        await self.settle()
+        counts = {name: await self.csr.read32(address) for name, address in (
+            ("in", regs.PACKETS_IN), ("out", regs.PACKETS_OUT),
+            ("in1", regs.PACKETS_IN1), ("out1", regs.PACKETS_OUT1))}
+        low, high = self.model.counters.bounds("packets_out")
+        if counts["in"] != 3 or counts["in1"] != 0:
+            raise TestFailure(f"packet counters {counts} after three packets on stream 0")
+        if not low <= counts["out"] + counts["out1"] <= high:
+            raise TestFailure(f"packet counters {counts}, model sent {low}..{high}")
+        if streams == 1 and counts["out1"] != 0:
+            raise TestFailure(f"PACKETS_OUT1 reads {counts['out1']} at one stream")

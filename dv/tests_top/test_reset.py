@@ -81,7 +81,8 @@ class ResetMidTraffic(ResetTest):
                               f"sweep is {self.config.init_cycles}")
         for address, value in ((regs.PACKETS_IN, 0), (regs.PACKETS_OUT, 0),
                                (regs.FREE_SLOTS, self.config.slots), (regs.COMPL_COUNT, 0),
-                               (regs.CTRL, regs.CTRL_RESET), (regs.WRR_WEIGHTS, regs.WRR_RESET)):
+                               (regs.CTRL, regs.ctrl_reset(self.config.streams)),
+                               (regs.WRR_WEIGHTS, regs.WRR_RESET)):
             got = await self.csr.read32(address)
             if got != value:
                 raise TestFailure(f"register 0x{address:03x} = 0x{got:x} after reset, "
