@@ -13,8 +13,10 @@ R3-10 from the review of chunk identity and of the questions the
 specification had left open. Rows DR-16 and DR-17 come from the review of the
 flops at the aggregation buffer's macro pins, which lengthened the
 read-modify-write loop to seven cycles. Rows DR-18 to DR-21 come from the
-review of FP8 inputs, and rows DR-22 to DR-26 from the review of child-order
-mode.
+review of FP8 inputs, rows DR-22 to DR-26 from the review of child-order
+mode, and rows DR-27 to DR-31 from the review of the second stream. A row
+marked open names a test or run that does not exist yet, so its fix is not
+yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -440,3 +442,60 @@ mode.
        replay owns. A parking slot gets a new generation when it is taken and
        when it is released.
      - ``test_review`` ReplaysCutShort, slot allocator testbench
+   * - DR-27
+     - 64 groups of 16 children sent round by round over both streams. In
+       the round of child 15 every header completed its chunk and was the
+       last receipt of chunk S - W, so each brought an ack, the release of
+       S - W and later the sent op of S. At one op every two cycles that was
+       6 to 8 ops per 9 cycles against 4.5 issue slots, the header queues
+       filled, the header lag reached about 100 cycles and the last results
+       left near T + 130.
+     - high
+     - The slot-op pipeline issues one op per cycle in every build, with
+       1R1W RAMs in the group table, slot allocator and tracker and each
+       unit forwarding the write of the op one cycle ahead. Receipts stay
+       ack ops. The same burst loads the pipeline to 89%.
+     - open: ``test_streams`` BurstLatency; the slot-op pipeline model at
+       one op per cycle (``make model``) covers the forwarding
+   * - DR-28
+     - Completions arrived at two per 9 cycles, and a packet buffer was held
+       about 19 cycles from its first read to its last beat, so three
+       buffers gave one packet per 6.3 cycles. Each result waited about 1.8
+       cycles longer than the one before, and the last of 64 left near
+       T + 150.
+     - high
+     - The builder has five packet buffers in one pool at two streams. A
+       packet is bound to an egress stream only when it has been checked and
+       is presented, to whichever stream is free first.
+     - open: ``test_streams`` BurstLatency and HeldEgress
+   * - DR-29
+     - One-row packets on both streams with 8 waiting headers each. At one
+       op every two cycles the last header waited about 137 cycles against
+       the stated 105, and a command waited behind 16 headers instead of 8,
+       which broke the stated command and abort bounds.
+     - medium
+     - With one op per cycle the header-lag, command and abort bounds come
+       out no larger in cycles than at one stream, and the specification
+       restates them for both builds.
+     - open: ``test_streams`` LagTwoStreams and AbortTwoStreams
+   * - DR-30
+     - A packet of group A to slot X was decided on stream 0 and its source
+       paused for 5,000 cycles. A was aborted and X reallocated to group B,
+       whose packets to X on stream 1 waited behind the older decision, and
+       so did every later packet of stream 1, whose ``tready`` stayed low for
+       the rest of the pause.
+     - medium
+     - The same-slot dispatch rule compares slot and generation. An older
+       decision whose generation no longer matches its slot holds nothing
+       and is discarded at its own start.
+     - open: ``test_streams`` PausedStaleSlot
+   * - DR-31
+     - A bank of 1,024 words of 4,992 bits on the 2048 x 39 macro was half
+       empty and took 512 macros, twice the one-stream macro area, and the
+       RAM wrapper's smallest-footprint rule could pick the 256 x 34 macro
+       and 2,352 macros.
+     - medium
+     - Each bank maps to ``fakeram7_256x256`` macros, 20 wide and 4 deep,
+       320 macros in all at about the one-stream area. The depth select
+       between the macros and the read flops is timed by synthesis.
+     - open: ``make synth`` at the ``dual`` build

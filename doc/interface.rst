@@ -1176,9 +1176,11 @@ Address    Name               Access   Reset       Content
 0x004      CFG0               RO       build       [15:0] SLOTS, [31:16] GROUPS
 0x008      CFG1               RO       build       [7:0] MAX_CHILDREN, [15:8] MAX_WINDOW,
                                                    [31:16] STREAM_BITS
-0x010      CTRL               RW       0x00000001  [0] ingress_enable
-0x014      STATUS             RO       0x00000000  [0] init_done, [1] cmd_queue_full,
-                                                   [2] compl_nonempty, [3] event_nonempty
+0x010      CTRL               RW       build       [0] ingress_enable of stream 0,
+                                                   [1] ingress_enable of stream 1
+0x014      STATUS             RO       build       [0] init_done, [1] cmd_queue_full,
+                                                   [2] compl_nonempty, [3] event_nonempty,
+                                                   [5:4] STREAMS - 1
 0x018      WRR_WEIGHTS        RW       0x00010204  [7:0] results, [15:8] copies,
                                                    [23:16] notifications
 0x01C      TICK_DIV           RO       0x00000100  cycles per timeout tick
@@ -1215,17 +1217,28 @@ Address    Name               Access   Reset       Content
 0x188      FRAMING_ERRORS     RO       0x00000000  framing errors
 0x18C      COPY_DROPS         RO       0x00000000  copy and re-send requests dropped
 0x190      NOTIFY_DROPS       RO       0x00000000  notifications dropped
-0x194      PACKETS_IN         RO       0x00000000  header beats accepted on s_axis
-0x198      PACKETS_OUT        RO       0x00000000  packets whose last beat left on m_axis
+0x194      PACKETS_IN         RO       0x00000000  header beats accepted on stream 0 of s_axis
+0x198      PACKETS_OUT        RO       0x00000000  packets whose last beat left on stream 0 of
+                                                   m_axis
 0x19C      PARKS              RO       0x00000000  contributions parked (section 19.5)
 0x1A0      REPLAYS            RO       0x00000000  parked contributions replayed (section 19.5)
+0x1A4      PACKETS_IN1        RO       0x00000000  header beats accepted on stream 1 of s_axis
+0x1A8      PACKETS_OUT1       RO       0x00000000  packets whose last beat left on stream 1 of
+                                                   m_axis
 =========  =================  =======  ==========  ================================================
 
 13.2  Register Notes
 --------------------
 
-``CTRL.ingress_enable`` at 0 holds ``s_axis_tready`` low between packets. A
-packet in progress is accepted to its end first.
+``CTRL`` holds one ingress_enable bit per stream, bit *s* for stream *s*, and
+reset sets every bit the build has, so it reads 0x00000001 at one stream and
+0x00000003 at two. An ingress_enable bit at 0 holds ``s_axis_tready`` of its
+stream low between packets. A packet in progress on that stream is accepted to
+its end first, and the other stream is not affected. At one stream bit 1 is
+not stored and reads 0.
+
+Bits 5:4 of ``STATUS`` hold ``STREAMS - 1``, which is 0 at one stream and 1
+at two.
 
 ``FREE_SLOTS`` reads ``SLOTS`` once initialization has finished and no group
 owns a slot. ``GRP_STATUS`` shows the group in ``COUNTER_GROUP``. Its state
@@ -1236,8 +1249,13 @@ from the epoch flip on. When
 
 Every counter is 32 bits and wraps. Reset and the initialization sweep clear
 every counter, including the per-group counters of every group, and CREATE
-clears the per-group counters of its group. ``PACKETS_IN`` counts header beats
-accepted, whatever their outcome, and ``PACKETS_OUT`` counts every packet sent.
+clears the per-group counters of its group. ``PACKETS_IN`` and
+``PACKETS_IN1`` count header beats accepted on stream 0 and stream 1, whatever
+their outcome. ``PACKETS_OUT`` and ``PACKETS_OUT1`` count the packets sent on
+stream 0 and stream 1. The egress stream of a packet is free at two streams,
+so only the sum of the two egress counters is fixed by the traffic. At one
+stream ``PACKETS_IN1`` and ``PACKETS_OUT1`` read 0. Every other counter counts
+the events of both streams together.
 
 
 14  Interrupts and Events
