@@ -35,18 +35,19 @@ module sbr_counters
   // Sizes
   // --------------------------------------------------------------------------
   localparam int Sources = evt_sources(CFG);
+  localparam int Copies = CFG.STREAMS;
   localparam int GroupBits = $clog2(CFG.GROUPS);
   localparam int IndexBits = $clog2(GROUP_COUNTERS);
   localparam int CountersW = GROUP_COUNTERS * 32;
   localparam int RowW = CountersW + 1;
   localparam int Live = CountersW;
   localparam int IncW = $clog2(Sources + 1);
-  // Every source may send an event in every cycle, and the per-group RMW
+  // Every source may send an event in every cycle, and each per-group RMW
   // takes one bump per cycle. Header bumps (ingress drops and tracker
   // decisions, a retransmission inside its header's event) number one per
-  // header, and each stream takes a header at most every other cycle, so the
-  // queues absorb bursts such as the tracker deciding the waiting headers back
-  // to back.
+  // header, and a stream takes a header at most every other cycle. Each
+  // stream's bumps have an RMW of their own, so the queues only absorb bursts
+  // such as the tracker deciding the waiting headers back to back.
   localparam int SourceQueueDepth = 16;
   localparam int ClearQueueDepth = 4;
 
@@ -239,31 +240,39 @@ module sbr_counters
   // Per-source queues
   // ==========================================================================
 
-  logic  [Sources-1:0] queue_full;
-  logic  [Sources-1:0] queue_empty;
-  logic  [Sources-1:0] queue_pop;
-  bump_t               queue_head  [Sources];
+  // Each stream's bumps go to a copy of the per-group counters of its own, so
+  // the headers of two streams never share one RMW. A read adds the copies.
+  logic  [Sources-1:0] bump_copy  [Copies];
+  logic  [Sources-1:0] queue_full [Copies];
+  logic  [Sources-1:0] queue_empty[Copies];
+  logic  [Sources-1:0] queue_pop  [Copies];
+  bump_t               queue_head [Copies] [Sources];
 
-  for (genvar s = 0; s < Sources; s++) begin : g_source
-    logic [$bits(bump_t)-1:0] head_bits;
-    /* verilator lint_off PINCONNECTEMPTY */
-    // Occupancy is not needed; overflow is covered by the FIFO assertion
-    sbr_fifo #(
-        .WIDTH($bits(bump_t)),
-        .DEPTH(SourceQueueDepth)
-    ) u_queue (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .push (bump_valid[s]),
-        .wdata(bump[s]),
-        .full (queue_full[s]),
-        .pop  (queue_pop[s]),
-        .rdata(head_bits),
-        .empty(queue_empty[s]),
-        .count()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-    assign queue_head[s] = bump_t'(head_bits);
+  for (genvar c = 0; c < Copies; c++) begin : g_copy_queues
+    for (genvar s = 0; s < Sources; s++) begin : g_source
+      logic [$bits(bump_t)-1:0] head_bits;
+
+      assign bump_copy[c][s] = bump_valid[s] && (32'(in_evt_q[s].second) == c);
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Occupancy is not needed; overflow is covered by the FIFO assertion
+      sbr_fifo #(
+          .WIDTH($bits(bump_t)),
+          .DEPTH(SourceQueueDepth)
+      ) u_queue (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .push (bump_copy[c][s]),
+          .wdata(bump[s]),
+          .full (queue_full[c][s]),
+          .pop  (queue_pop[c][s]),
+          .rdata(head_bits),
+          .empty(queue_empty[c][s]),
+          .count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+      assign queue_head[c][s] = bump_t'(head_bits);
+    end
   end
 
   // Group clears from create
@@ -326,133 +335,154 @@ module sbr_counters
   // ==========================================================================
 
   // Software reads of a group counter go through the same pipeline, so they
-  // see every update issued before them.
+  // see every update issued before them. Clears and reads enter every copy
+  // in the same cycle, and each copy takes its own bumps.
   logic                 group_rd_q;
   logic                 group_rd_range_q;
   logic [GroupBits-1:0] group_rd_group_q;
   logic [IndexBits-1:0] group_rd_index_q;
 
-  logic [  Sources-1:0] source_grant;
-  logic                 source_any;
   logic                 issue_clear;
   logic                 issue_read;
-  logic                 issue_bump;
-  rmw_t                 issue;
+  logic                 issue_shared;
+  logic [   Copies-1:0] issue_valid;
+  logic [   Copies-1:0] read_done;
+  logic [         31:0] read_word        [Copies];
 
-  sbr_rr_arbiter #(
-      .N(Sources)
-  ) u_source_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (~queue_empty),
-      .advance    (issue_bump),
-      .grant      (source_grant),
-      .grant_valid(source_any)
-  );
+  assign issue_clear  = !init_busy_q && !clear_empty;
+  assign issue_read   = !init_busy_q && clear_empty && group_rd_q;
+  assign issue_shared = init_busy_q || !clear_empty || group_rd_q;
+  assign clear_pop    = issue_clear;
 
-  assign issue_clear = !init_busy_q && !clear_empty;
-  assign issue_read  = !init_busy_q && clear_empty && group_rd_q;
-  assign issue_bump  = !init_busy_q && clear_empty && !group_rd_q && source_any;
-  assign clear_pop   = issue_clear;
-  assign queue_pop   = issue_bump ? source_grant : '0;
+  for (genvar c = 0; c < Copies; c++) begin : g_copy
+    logic [Sources-1:0] source_grant;
+    logic               source_any;
+    logic               issue_bump;
+    rmw_t               issue;
 
-  always_comb begin
-    issue       = '0;
-    issue.valid = issue_clear || issue_read || issue_bump;
-    if (issue_clear) begin
-      issue.kind  = clear_head_free ? RMW_FREE : RMW_CLEAR;
-      issue.group = clear_head;
-    end else if (issue_read) begin
-      issue.kind  = RMW_READ;
-      issue.group = group_rd_group_q;
-      issue.index = group_rd_index_q;
-    end else begin
-      issue.kind = RMW_BUMP;
-      for (int s = 0; s < Sources; s++) begin
-        if (source_grant[s]) begin
-          issue.group = queue_head[s].group;
-          issue.mask  = queue_head[s].mask;
+    sbr_rr_arbiter #(
+        .N(Sources)
+    ) u_source_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (~queue_empty[c]),
+        .advance    (issue_bump),
+        .grant      (source_grant),
+        .grant_valid(source_any)
+    );
+
+    assign issue_bump     = !issue_shared && source_any;
+    assign queue_pop[c]   = issue_bump ? source_grant : '0;
+    assign issue_valid[c] = issue.valid;
+
+    always_comb begin
+      issue       = '0;
+      issue.valid = issue_clear || issue_read || issue_bump;
+      if (issue_clear) begin
+        issue.kind  = clear_head_free ? RMW_FREE : RMW_CLEAR;
+        issue.group = clear_head;
+      end else if (issue_read) begin
+        issue.kind  = RMW_READ;
+        issue.group = group_rd_group_q;
+        issue.index = group_rd_index_q;
+      end else begin
+        issue.kind = RMW_BUMP;
+        for (int s = 0; s < Sources; s++) begin
+          if (source_grant[s]) begin
+            issue.group = queue_head[c][s].group;
+            issue.mask  = queue_head[c][s].mask;
+          end
         end
+      end
+    end
+
+    // Pipeline: read, capture, update, write
+    rmw_t            capture_q;
+    rmw_t            update_q;
+    logic [RowW-1:0] ram_rd_data;
+    logic [RowW-1:0] update_row_q;
+    wr_t             write_q;
+    wr_t             written_q;
+    wr_t             written2_q;
+    logic [RowW-1:0] current_row;
+    logic [RowW-1:0] next_row;
+
+    sbr_ram_1r1w #(
+        .WIDTH(RowW),
+        .DEPTH(CFG.GROUPS)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (issue.valid),
+        .rd_addr(issue.group),
+        .rd_data(ram_rd_data),
+        .wr_en  (init_busy_q || write_q.valid),
+        .wr_addr(init_busy_q ? init_row_q : write_q.group),
+        .wr_data(init_busy_q ? '0 : write_q.row)
+    );
+
+    // Rows written after this op's read are taken from the write history
+    always_comb begin
+      current_row = update_row_q;
+      if (written2_q.valid && (written2_q.group == update_q.group)) begin
+        current_row = written2_q.row;
+      end
+      if (written_q.valid && (written_q.group == update_q.group)) begin
+        current_row = written_q.row;
+      end
+      if (write_q.valid && (write_q.group == update_q.group)) begin
+        current_row = write_q.row;
+      end
+      read_word[c] = current_row[32*update_q.index+:32];
+      read_done[c] = update_q.valid && (update_q.kind == RMW_READ);
+
+      // Only a live group counts; create zeroes the row and marks it live, and
+      // free keeps the counts readable but stops them
+      next_row = current_row;
+      if (update_q.kind == RMW_CLEAR) begin
+        next_row       = '0;
+        next_row[Live] = 1'b1;
+      end else if (update_q.kind == RMW_FREE) begin
+        next_row[Live] = 1'b0;
+      end else if (current_row[Live]) begin
+        // The counters of one row are added side by side, never in series
+        for (int k = 0; k < GROUP_COUNTERS; k++) begin
+          if (update_q.mask[k]) begin
+            next_row[32*k+:32] = current_row[32*k+:32] + 32'd1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        capture_q    <= '0;
+        update_q     <= '0;
+        update_row_q <= '0;
+        write_q      <= '0;
+        written_q    <= '0;
+        written2_q   <= '0;
+      end else begin
+        capture_q <= issue;
+        update_q  <= capture_q;
+        if (capture_q.valid) begin
+          update_row_q <= ram_rd_data;
+        end
+        write_q.valid <= update_q.valid && (update_q.kind != RMW_READ);
+        write_q.group <= update_q.group;
+        write_q.row   <= next_row;
+        written_q     <= write_q;
+        written2_q    <= written_q;
       end
     end
   end
 
-  // Pipeline: read, capture, update, write
-  rmw_t            capture_q;
-  rmw_t            update_q;
-  logic [RowW-1:0] ram_rd_data;
-  logic [RowW-1:0] update_row_q;
-  wr_t             write_q;
-  wr_t             written_q;
-  wr_t             written2_q;
-  logic [RowW-1:0] current_row;
-  logic [RowW-1:0] next_row;
-  logic [    31:0] current_word;
+  // Sum of the copies, one add at two streams
+  logic [31:0] read_sum;
 
-  sbr_ram_1r1w #(
-      .WIDTH(RowW),
-      .DEPTH(CFG.GROUPS)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (issue.valid),
-      .rd_addr(issue.group),
-      .rd_data(ram_rd_data),
-      .wr_en  (init_busy_q || write_q.valid),
-      .wr_addr(init_busy_q ? init_row_q : write_q.group),
-      .wr_data(init_busy_q ? '0 : write_q.row)
-  );
-
-  // Rows written after this op's read are taken from the write history
   always_comb begin
-    current_row = update_row_q;
-    if (written2_q.valid && (written2_q.group == update_q.group)) begin
-      current_row = written2_q.row;
-    end
-    if (written_q.valid && (written_q.group == update_q.group)) begin
-      current_row = written_q.row;
-    end
-    if (write_q.valid && (write_q.group == update_q.group)) begin
-      current_row = write_q.row;
-    end
-    current_word = current_row[32*update_q.index+:32];
-
-    // Only a live group counts; create zeroes the row and marks it live, and
-    // free keeps the counts readable but stops them
-    next_row = current_row;
-    if (update_q.kind == RMW_CLEAR) begin
-      next_row       = '0;
-      next_row[Live] = 1'b1;
-    end else if (update_q.kind == RMW_FREE) begin
-      next_row[Live] = 1'b0;
-    end else if (current_row[Live]) begin
-      // The counters of one row are added side by side, never in series
-      for (int c = 0; c < GROUP_COUNTERS; c++) begin
-        if (update_q.mask[c]) begin
-          next_row[32*c+:32] = current_row[32*c+:32] + 32'd1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_q    <= '0;
-      update_q     <= '0;
-      update_row_q <= '0;
-      write_q      <= '0;
-      written_q    <= '0;
-      written2_q   <= '0;
-    end else begin
-      capture_q <= issue;
-      update_q  <= capture_q;
-      if (capture_q.valid) begin
-        update_row_q <= ram_rd_data;
-      end
-      write_q.valid <= update_q.valid && (update_q.kind != RMW_READ);
-      write_q.group <= update_q.group;
-      write_q.row   <= next_row;
-      written_q     <= write_q;
-      written2_q    <= written_q;
+    read_sum = '0;
+    for (int c = 0; c < Copies; c++) begin
+      read_sum = read_sum + read_word[c];
     end
   end
 
@@ -499,11 +529,11 @@ module sbr_counters
         end
       end
 
-      rd_rsp_valid <= flop_rsp_q || (update_q.valid && (update_q.kind == RMW_READ));
+      rd_rsp_valid <= flop_rsp_q || read_done[0];
       if (flop_rsp_q) begin
         rd_rsp_data <= flop_data_q;
-      end else if (update_q.valid && (update_q.kind == RMW_READ)) begin
-        rd_rsp_data <= group_rd_range_q ? current_word : '0;
+      end else if (read_done[0]) begin
+        rd_rsp_data <= group_rd_range_q ? read_sum : '0;
       end
     end
   end
@@ -513,8 +543,22 @@ module sbr_counters
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [Copies-1:0] copy_overflow;
+  logic [Copies-1:0] copy_apart;
+
+  always_comb begin
+    for (int c = 0; c < Copies; c++) begin
+      copy_overflow[c] = (bump_copy[c] & queue_full[c]) != '0;
+      copy_apart[c]    = (read_done[c] != read_done[0]);
+    end
+  end
+
   a_source_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (bump_valid & queue_full) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) copy_overflow == '0);
+
+  // Every copy answers a read in the same cycle
+  a_copies_together :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_apart == '0);
 
   a_clear_room :
   assert property (@(posedge clk) disable iff (!rst_n) clear_push |-> !clear_full);
@@ -552,7 +596,7 @@ module sbr_counters
   assert property (@(posedge clk) disable iff (!rst_n) bad_mask == '0);
 
   a_init_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy_q |-> !issue.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy_q |-> issue_valid == '0);
 `endif
 
 endmodule

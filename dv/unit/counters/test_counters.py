@@ -356,14 +356,20 @@ async def free_and_create_between_bursts(dut):
     await bench.check_all("free and create")
 
 
-@cocotb.test()
-async def streams_counted_apart(dut):
-    """Stream-1 packets count in PACKETS_IN1 and PACKETS_OUT1, also beside stream 0."""
-    rng = random.Random(SEED + 5)
+async def two_stream_bench(dut, seed):
+    """A started bench of a two-stream build with most groups created."""
+    rng = random.Random(seed)
     bench = Bench(dut)
     await bench.start()
     assert bench.streams == 2, f"{bench.sources} event sources, not a two-stream build"
     await bench.create_groups(rng)
+    return rng, bench
+
+
+@cocotb.test()
+async def streams_counted_apart(dut):
+    """Stream-1 packets count in PACKETS_IN1 and PACKETS_OUT1, also beside stream 0."""
+    rng, bench = await two_stream_bench(dut, SEED + 5)
     group = next(g for g in range(GROUPS) if bench.model.live[g])
 
     def packet(kind, stream):
@@ -398,6 +404,32 @@ async def streams_counted_apart(dut):
     await bench.check_all("two-stream bursts")
 
 
+@cocotb.test()
+async def header_flood_two_streams(dut):
+    """Drops at ingress on both streams fill every cycle, beside errors and software reads."""
+    rng, bench = await two_stream_bench(dut, SEED + 6)
+    flood_cycles = 3000
+
+    async def reader():
+        # values read in the flood may be before or after any update; the load matters
+        for _ in range(flood_cycles // 60):
+            await bench.read(SPACE_GROUP, rng.randrange(4), rng.randrange(GROUPS))
+            for _ in range(50):
+                await RisingEdge(dut.clk)
+
+    reads = cocotb.start_soon(reader())
+    for cycle in range(flood_cycles):
+        stream = cycle % 2
+        drop = dict(kind=KIND_DROP, stream=stream, group_valid=1, group=rng.randrange(GROUPS),
+                    reason=rng.randrange(2, 6), fault=0, retransmit=int(rng.random() < 0.2))
+        events = {6 * stream: drop}
+        if cycle % 40 == 7:
+            events[3] = dict(random_event(rng, 3, bench.streams), fault=FRAMING)
+        await bench.cycle(events)
+    await reads
+    await bench.check_all("header flood")
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
@@ -406,7 +438,7 @@ ONE_STREAM_TESTS = ["every_source_every_cycle", "one_group_back_to_back",
                     "retransmissions_in_one_event", "tracker_at_one_op_per_cycle",
                     "free_and_create_between_bursts"]
 TWO_STREAM_TESTS = ["every_source_every_cycle", "tracker_at_one_op_per_cycle",
-                    "streams_counted_apart"]
+                    "streams_counted_apart", "header_flood_two_streams"]
 
 
 
