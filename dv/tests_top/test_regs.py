@@ -21,7 +21,7 @@ class RegisterAccess(SbrTest):
         config = self.config
         checks = {
             regs.ID: 0x53425231,
-            regs.CFG0: (config.groups << 16) | config.slots,
+            regs.CFG0: regs.cfg0(config),
             regs.TICK_DIV: 256,
             regs.FREE_SLOTS: config.slots,
         }
