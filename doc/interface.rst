@@ -869,7 +869,7 @@ aborted.
 
 ``ERR_INJECT`` corrupts the codeword of one lane on the next row that the
 accumulator writes, in any slot. When armed, the written codeword of lane
-``[19:14]`` has bit A (``[7:2]``) inverted, and also bit B (``[13:8]``) when
+``[20:14]`` has bit A (``[7:2]``) inverted, and also bit B (``[13:8]``) when
 ``[1]`` is set. Bits 0 to 31 are data bits and 32 to 38 check bits. Equal A
 and B invert one bit. The arm bit clears when the write has been made. A lane
 at or above ``LANES`` or a bit above 38 corrupts nothing but still uses the
@@ -1203,7 +1203,7 @@ Address    Name               Access   Reset       Content
 0x07C      EVENT2             RO       0x00000000  oldest event record: [15:0] destination,
                                                    [16] multicast
 0x080      ERR_INJECT         RW       0x00000000  [0] arm, [1] two bits, [7:2] bit A,
-                                                   [13:8] bit B, [19:14] lane
+                                                   [13:8] bit B, [20:14] lane
 0x090      COUNTER_GROUP      RW       0x00000000  [15:0] group shown at 0x094 to 0x0A4
 0x094      GRP_PACKETS        RO       0x00000000  headers accepted into a slot
 0x098      GRP_DROPS          RO       0x00000000  headers dropped (section 9.1)

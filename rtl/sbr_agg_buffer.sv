@@ -56,7 +56,7 @@ module sbr_agg_buffer
   localparam int BankAddrW = $clog2(BankDepth);
   localparam int CodeRowW = Lanes * CODE_W;
   localparam int SumW = Lanes * WORD_W;
-  localparam int LaneSelW = 6;
+  localparam int LaneSelW = 7;
   localparam int BitSelW = 6;
 
   typedef logic [1:0] bank_t;

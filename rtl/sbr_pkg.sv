@@ -625,7 +625,7 @@ package sbr_pkg;
     logic       two_bits;
     logic [5:0] bit_a;
     logic [5:0] bit_b;
-    logic [5:0] lane;
+    logic [6:0] lane;
   } err_inject_t;
 
   // ==========================================================================

@@ -108,7 +108,7 @@ module sbr_regs
   localparam logic [23:0] WrrReset = 24'h01_02_04;
   localparam int IntBits = 6;
   localparam int CmdRegs = CMD_WORDS;
-  localparam int ErrInjectW = 20;
+  localparam int ErrInjectW = 21;
 
   localparam int IntCompletion = 0;
   localparam int IntEvent = 1;
@@ -288,7 +288,7 @@ module sbr_regs
     err_inject.two_bits = err_inject_q[1];
     err_inject.bit_a    = err_inject_q[7:2];
     err_inject.bit_b    = err_inject_q[13:8];
-    err_inject.lane     = err_inject_q[19:14];
+    err_inject.lane     = err_inject_q[20:14];
   end
 
   // ==========================================================================

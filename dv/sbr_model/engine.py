@@ -631,7 +631,7 @@ class Engine:
         two = (value >> 1) & 1
         bit_a = (value >> 2) & 0x3F
         bit_b = (value >> 8) & 0x3F
-        lane = (value >> 14) & 0x3F
+        lane = (value >> 14) & 0x7F
         bits = {bit_a} | ({bit_b} if two else set())
         bits = {b for b in bits if b < CODEWORD_BITS}
         if lane >= self.config.lanes or not bits:
