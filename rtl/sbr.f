@@ -13,6 +13,7 @@ rtl/sbr_secded_enc.sv
 rtl/sbr_secded_dec.sv
 rtl/sbr_ingress_rows.sv
 rtl/sbr_ingress.sv
+rtl/sbr_arrival_order.sv
 rtl/sbr_op_issue.sv
 rtl/sbr_group_table.sv
 rtl/sbr_free_list.sv

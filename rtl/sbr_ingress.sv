@@ -6,6 +6,7 @@ module sbr_ingress
   import sbr_pkg::*;
 #(
     parameter sbr_cfg_t CFG = SBR_CFG,
+    parameter int STREAM = 0,
     parameter type hdr_req_t = sbr_pkg::hdr_req_t,
     parameter type cnt_evt_t = sbr_pkg::cnt_evt_t
 ) (
@@ -24,27 +25,31 @@ module sbr_ingress
     output hdr_req_t                         hdr,
     output logic                             row_valid,
     input  logic                             row_ready,
-    output logic     [  CFG.STREAM_BITS-1:0] row_data,
+    output logic     [     dp_bits(CFG)-1:0] row_data,
     output logic                             row_last,
     output logic                             row_pad,
     output logic                             row_frame_err,
     output logic                             row_high,
     output logic                             row_entry_last,
+    output logic                             row_whole,
     input  logic                             packet_retire,
+    output logic                             hdr_arrival,
     output logic                             evt_valid,
-    output cnt_evt_t                         evt,
-    output logic     [        BARRIER_W-1:0] hdr_accepted_count,
-    output logic     [        BARRIER_W-1:0] hdr_taken_count
+    output cnt_evt_t                         evt
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int DataW = CFG.STREAM_BITS;
+  localparam bit Pair = (CFG.STREAMS > 1);
+  localparam int DataW = dp_bits(CFG);
   localparam int BeatShift = $clog2(beat_bytes(CFG));
   localparam int LaneShift = $clog2(lanes(CFG));
-  localparam int RowCredits = ROW_CREDITS;
+
+  // At two streams the credits count payload queue entries (double rows),
+  // enough for two packets of the largest size and the one being read
+  localparam int RowCredits = Pair ? 3 * dp_rows(CFG) : ROW_CREDITS;
   localparam int RowCountW = $clog2(RowCredits + 1);
   localparam int CreditW = $clog2(PACKET_CREDITS + 1);
   localparam int HeaderWaitLimit = HDR_WAIT_LIMIT;
@@ -73,6 +78,7 @@ module sbr_ingress
   logic      [LEN_W-1:0] length_minus_one;
   logic      [ROW_W-1:0] new_last_row;
   logic      [ROW_W-1:0] new_last_beat;
+  logic      [ROW_W-1:0] new_last_entry;
   logic                  new_single_end;
   hdr_req_t              new_hdr;
 
@@ -121,10 +127,12 @@ module sbr_ingress
   assign length_minus_one = in_user.length - 1'b1;
   assign new_last_beat = ROW_W'(length_minus_one >> BeatShift);
   assign new_last_row = fp8_type ? ROW_W'(length_minus_one >> LaneShift) : new_last_beat;
-  assign new_single_end = fp8_type && !new_last_row[0];
+  assign new_single_end = !Pair && fp8_type && !new_last_row[0];
+  assign new_last_entry = Pair ? dp_last_row(CFG, new_last_row) : new_last_beat;
 
   always_comb begin
     new_hdr            = '0;
+    new_hdr.stream     = STREAM_W'(STREAM);
     new_hdr.group      = GROUP_W'(in_hdr.group);
     new_hdr.epoch      = in_hdr.epoch;
     new_hdr.seq        = in_hdr.seq;
@@ -191,6 +199,11 @@ module sbr_ingress
   beat_state_e                 state;
   logic        [    ROW_W-1:0] beat_count;
   logic        [    ROW_W-1:0] last_beat;
+  logic        [    ROW_W-1:0] last_entry;
+  logic        [    ROW_W-1:0] entry_index;
+  logic                        beat_opens;
+  logic                        beat_closes;
+  logic                        beat_high;
   logic                        packet_fp8;
   logic                        packet_single_end;
   logic        [RowCountW-1:0] rows_left;
@@ -242,8 +255,17 @@ module sbr_ingress
   // costs cycles only after a framing error.
   assign header_open = enable && !hold_header && !pad_behind && !owed_pending && room_now;
 
-  // A payload beat needs its row credits, two for an FP8 beat with two rows
-  assign payload_open = need_two ? room_two : room_one;
+  // A payload beat needs its row credits, two for an FP8 beat with two rows.
+  // At two streams a beat that opens an entry needs one credit, and the beat
+  // that fills its high half needs none.
+  assign payload_open = Pair ? (!beat_opens || room_one) : (need_two ? room_two : room_one);
+
+  // Entry of the beat at the port. At two streams beats 2k and 2k + 1 share
+  // an entry, except for FP8, where every beat has one.
+  assign entry_index = (Pair && !packet_fp8) ? (beat_count >> 1) : beat_count;
+  assign beat_high = Pair && !packet_fp8 && beat_count[0] && (state == BEAT_PAYLOAD);
+  assign beat_opens = !beat_high;
+  assign beat_closes = !Pair || beat_high || packet_fp8 || beat_is_last || s_axis_tlast;
 
   // The first beat after a dropped header is discarded
   assign first_discard = (state == BEAT_PAYLOAD) && static_drop;
@@ -269,6 +291,7 @@ module sbr_ingress
       state             <= BEAT_HEADER;
       beat_count        <= '0;
       last_beat         <= '0;
+      last_entry        <= '0;
       packet_fp8        <= 1'b0;
       packet_single_end <= 1'b0;
       rows_left         <= '0;
@@ -281,17 +304,18 @@ module sbr_ingress
       if (header_beat) begin
         beat_count        <= '0;
         last_beat         <= new_last_beat;
+        last_entry        <= new_last_entry;
         packet_fp8        <= fp8_type;
         packet_single_end <= new_single_end;
-        rows_left         <= RowCountW'(new_last_row) + 1'b1;
-        need_two          <= fp8_type && !(new_single_end && (new_last_beat == '0));
+        rows_left         <= RowCountW'(Pair ? new_last_entry : new_last_row) + 1'b1;
+        need_two          <= !Pair && fp8_type && !(new_single_end && (new_last_beat == '0));
         state             <= s_axis_tlast ? BEAT_HEADER : BEAT_PAYLOAD;
       end
 
       if (payload_beat) begin
         beat_count <= beat_count + 1'b1;
-        rows_left  <= rows_left - beat_rows;
-        need_two   <= packet_fp8 && !(packet_single_end && (beat_count + 1'b1 == last_beat));
+        rows_left <= rows_left - beat_rows;
+        need_two <= !Pair && packet_fp8 && !(packet_single_end && (beat_count + 1'b1 == last_beat));
         if (s_axis_tlast) begin
           state <= BEAT_HEADER;
         end else if (beat_is_last) begin
@@ -367,29 +391,10 @@ module sbr_ingress
     end
   end
 
-  // Headers queued and issued, for the command barrier. The accepted count
-  // keeps its successor in a register and shows it while a header is checked,
-  // so the barrier counts a header from the edge that takes its beat.
-  logic [BARRIER_W-1:0] hdr_accepted;
-  logic [BARRIER_W-1:0] hdr_accepted_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_accepted      <= '0;
-      hdr_accepted_next <= BARRIER_W'(1);
-      hdr_taken_count   <= '0;
-    end else begin
-      if (credit_take) begin
-        hdr_accepted      <= hdr_accepted_next;
-        hdr_accepted_next <= hdr_accepted_next + 1'b1;
-      end
-      if (hdr_pop) begin
-        hdr_taken_count <= hdr_taken_count + 1'b1;
-      end
-    end
-  end
-
-  assign hdr_accepted_count = credit_take ? hdr_accepted_next : hdr_accepted;
+  // Arrival strobe for the order of issue and the command barrier. A header
+  // counts from the edge that takes its beat, and every stream checks its
+  // header in the cycle after that edge.
+  assign hdr_arrival = credit_take;
 
   // ==========================================================================
   // Payload queue and row port
@@ -403,7 +408,7 @@ module sbr_ingress
   logic [RowCountW-1:0] push_rows;
   logic [RowCountW-1:0] push_owed;
 
-  assign beat_rows = RowCountW'(need_two ? 2 : 1);
+  assign beat_rows = Pair ? RowCountW'(beat_opens) : RowCountW'(need_two ? 2 : 1);
 
   // Framing is judged on the beat where the declared length ends. A packet
   // that ends early owes the rows of its padded beats, and a header-only
@@ -421,20 +426,20 @@ module sbr_ingress
     if (pad_take) begin
       pay_push       = 1'b1;
       push_pad       = 1'b1;
-      push_extra     = last_beat;
+      push_extra     = last_entry;
       push_last      = 1'b1;
       push_frame_err = 1'b1;
       push_owed      = rows_left;
     end
 
     if (payload_beat) begin
-      pay_push  = 1'b1;
+      pay_push  = beat_closes;
       push_rows = beat_rows;
       if (beat_is_last) begin
         push_last      = 1'b1;
         push_frame_err = !s_axis_tlast;
       end else if (s_axis_tlast) begin
-        push_extra     = last_beat - beat_count;
+        push_extra     = last_entry - entry_index;
         push_last      = 1'b1;
         push_frame_err = 1'b1;
         push_owed      = rows_left - beat_rows;
@@ -450,6 +455,7 @@ module sbr_ingress
       .rst_n          (rst_n),
       .beat           (beat),
       .beat_data      (s_axis_tdata),
+      .beat_high      (beat_high),
       .push           (pay_push),
       .push_pad       (push_pad),
       .push_extra     (push_extra),
@@ -457,7 +463,7 @@ module sbr_ingress
       .push_frame_err (push_frame_err),
       .push_fp8       (packet_fp8),
       .push_single_end(packet_single_end && push_last),
-      .push_rows      (push_rows),
+      .charge_rows    (push_rows),
       .push_owed      (push_owed),
       .room_one       (room_one),
       .room_two       (room_two),
@@ -471,7 +477,8 @@ module sbr_ingress
       .row_pad        (row_pad),
       .row_frame_err  (row_frame_err),
       .row_high       (row_high),
-      .row_entry_last (row_entry_last)
+      .row_entry_last (row_entry_last),
+      .row_whole      (row_whole)
   );
 
   // ==========================================================================
@@ -485,6 +492,7 @@ module sbr_ingress
 
   always_comb begin
     packet_in_evt             = '0;
+    packet_in_evt.stream      = STREAM_W'(STREAM);
     packet_in_evt.kind        = CE_PACKET_IN;
     packet_in_evt.group_valid = checked_in_range;
     packet_in_evt.group       = checked_hdr.group;
@@ -540,7 +548,7 @@ module sbr_ingress
 
   // Shadow of the declared last row and last beat of every packet between
   // header and row port. A beat is counted at its first row, which is never
-  // a high row.
+  // a high row. At two streams both are the last entry.
   logic [ROW_W-1:0] shadow_last_row[ShadowDepth];
   logic [ROW_W-1:0] shadow_last_beat[ShadowDepth];
   logic [ShadowPtrW-1:0] shadow_wr;
@@ -591,8 +599,12 @@ module sbr_ingress
 
   always_ff @(posedge clk) begin
     if (credit_take) begin
-      shadow_last_row[shadow_wr]  <= checked_hdr.last_row;
-      shadow_last_beat[shadow_wr] <= ROW_W'((checked_hdr.length - 1'b1) >> BeatShift);
+      shadow_last_row[shadow_wr] <= Pair ? dp_last_row(
+          CFG, checked_hdr.last_row
+      ) : checked_hdr.last_row;
+      shadow_last_beat[shadow_wr] <= Pair ? dp_last_row(
+          CFG, checked_hdr.last_row
+      ) : ROW_W'((checked_hdr.length - 1'b1) >> BeatShift);
     end
   end
 
@@ -737,8 +749,6 @@ module sbr_ingress
   a_row_stable :
   assert property (@(posedge clk) disable iff (!rst_n) row_stalled |=> $stable(row_bundle));
 
-  a_accepted_next :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_accepted_next == hdr_accepted + 1'b1);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -13,6 +13,7 @@ module sbr_ingress_rows
     input  logic                       rst_n,
     input  logic                       beat,
     input  logic [CFG.STREAM_BITS-1:0] beat_data,
+    input  logic                       beat_high,
     input  logic                       push,
     input  logic                       push_pad,
     input  logic [          ROW_W-1:0] push_extra,
@@ -20,7 +21,7 @@ module sbr_ingress_rows
     input  logic                       push_frame_err,
     input  logic                       push_fp8,
     input  logic                       push_single_end,
-    input  logic [      RowCountW-1:0] push_rows,
+    input  logic [      RowCountW-1:0] charge_rows,
     input  logic [      RowCountW-1:0] push_owed,
     output logic                       room_one,
     output logic                       room_two,
@@ -29,19 +30,22 @@ module sbr_ingress_rows
     input  logic                       hdr_pop,
     output logic                       row_valid,
     input  logic                       row_ready,
-    output logic [CFG.STREAM_BITS-1:0] row_data,
+    output logic [   dp_bits(CFG)-1:0] row_data,
     output logic                       row_last,
     output logic                       row_pad,
     output logic                       row_frame_err,
     output logic                       row_high,
-    output logic                       row_entry_last
+    output logic                       row_entry_last,
+    output logic                       row_whole
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int DataW = CFG.STREAM_BITS;
+  localparam bit Pair = (CFG.STREAMS > 1);
+  localparam int BeatW = CFG.STREAM_BITS;
+  localparam int DataW = dp_bits(CFG);
   localparam int PayloadDepth = CREDITS;
   localparam int PayloadAddrW = $clog2(PayloadDepth);
   localparam int PayloadCountW = $clog2(PayloadDepth + 1);
@@ -49,10 +53,12 @@ module sbr_ingress_rows
   localparam int StageCountW = $clog2(StageDepth + 1);
   localparam int AheadW = $clog2(PACKET_CREDITS + 1) + 1;
 
-  // One queue entry is one stream beat. An entry can stand for further
-  // padded beats after its own, so a packet that ends early is padded at the
-  // row port and never holds the stream. An FP8 entry gives two rows per
-  // beat, except a last beat that carries only the packet's odd last row.
+  // One queue entry is one datapath row: a stream beat at one stream, and at
+  // two streams two beats (low half first) or one FP8 beat in the low half.
+  // An entry can stand for further padded entries after its own, so a packet
+  // that ends early is padded at the row port and never holds the stream. An
+  // FP8 entry at one stream gives two rows, except a last beat that carries
+  // only the packet's odd last row.
   typedef struct packed {
     logic [DataW-1:0] data;
     logic             pad;
@@ -66,7 +72,7 @@ module sbr_ingress_rows
   localparam int EntryW = $bits(row_entry_t);
 
   // A header-only packet owes every row of the largest payload at once
-  if (CREDITS < rows(CFG) || CREDITS < 2) begin : g_credit_check
+  if (CREDITS < dp_rows(CFG) || CREDITS < 2) begin : g_credit_check
     $error("row credits do not cover the rows of the largest payload");
   end
 
@@ -74,7 +80,8 @@ module sbr_ingress_rows
   // Row credits
   // ==========================================================================
 
-  // A payload beat is charged its rows when it is accepted. The padded rows
+  // A payload beat is charged its rows when it is accepted, and at two
+  // streams an entry is charged by the beat that opens it. The padded rows
   // of a packet that ends early are owed instead and charged at once when
   // enough credits are free. Admission stops while rows are owed, so the
   // credits free up before the padded entry reaches the row port.
@@ -88,7 +95,7 @@ module sbr_ingress_rows
   assign credits_free = RowCountW'(CREDITS) - credits_used;
   assign owed_pending = (owed_rows != '0);
   assign owed_charge = owed_pending && (credits_free >= owed_rows);
-  assign charged_rows = (push ? push_rows : '0) + (owed_charge ? owed_rows : '0);
+  assign charged_rows = charge_rows + (owed_charge ? owed_rows : '0);
   assign room_one = (credits_used < RowCountW'(CREDITS));
   assign room_two = (credits_used < RowCountW'(CREDITS - 1));
 
@@ -110,21 +117,14 @@ module sbr_ingress_rows
   // Payload queue
   // ==========================================================================
 
-  row_entry_t              pay_in;
   logic                    pay_pop;
   logic                    pay_empty;
   logic       [EntryW-1:0] pay_rdata;
   row_entry_t              pay_out;
 
-  always_comb begin
-    pay_in.data       = beat_data;
-    pay_in.pad        = push_pad;
-    pay_in.extra      = push_extra;
-    pay_in.last       = push_last;
-    pay_in.frame_err  = push_frame_err;
-    pay_in.fp8        = push_fp8;
-    pay_in.single_end = push_single_end;
-  end
+  function automatic logic [PayloadAddrW-1:0] payload_next(logic [PayloadAddrW-1:0] ptr);
+    return (32'(ptr) == PayloadDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
 
   // Entries wait in a 1R1W RAM and move into a two-entry show-ahead stage.
   // A read is issued only when the stage has room for it once the RAM data
@@ -163,10 +163,10 @@ module sbr_ingress_rows
     end else begin
       write_valid <= push;
       if (write_valid) begin
-        ram_wr_ptr <= ram_wr_ptr + 1'b1;
+        ram_wr_ptr <= payload_next(ram_wr_ptr);
       end
       if (ram_read) begin
-        ram_rd_ptr <= ram_rd_ptr + 1'b1;
+        ram_rd_ptr <= payload_next(ram_rd_ptr);
       end
       if (push != ram_read) begin
         ram_count <= push ? ram_count + 1'b1 : ram_count - 1'b1;
@@ -177,18 +177,22 @@ module sbr_ingress_rows
 
   // The data field takes every accepted beat, so the padded entry of a
   // header-only packet, written a cycle after its beat, still holds the data
-  // of a beat that was sent.
+  // of a beat that was sent. At two streams the high half also takes every
+  // beat, so the unused high half of an odd packet's last entry is known.
   always_ff @(posedge clk) begin
-    if (beat) begin
-      write_entry.data <= pay_in.data;
+    if (beat && !beat_high) begin
+      write_entry.data[BeatW-1:0] <= beat_data;
+    end
+    if (Pair && beat) begin
+      write_entry.data[DataW-1:DataW-BeatW] <= beat_data;
     end
     if (push) begin
-      write_entry.pad        <= pay_in.pad;
-      write_entry.extra      <= pay_in.extra;
-      write_entry.last       <= pay_in.last;
-      write_entry.frame_err  <= pay_in.frame_err;
-      write_entry.fp8        <= pay_in.fp8;
-      write_entry.single_end <= pay_in.single_end;
+      write_entry.pad        <= push_pad;
+      write_entry.extra      <= push_extra;
+      write_entry.last       <= push_last;
+      write_entry.frame_err  <= push_frame_err;
+      write_entry.fp8        <= push_fp8;
+      write_entry.single_end <= push_single_end;
     end
   end
 
@@ -234,11 +238,12 @@ module sbr_ingress_rows
   logic [AheadW-1:0] hdr_ahead;
 
   // Rows follow their header: they are shown only once the header of the
-  // packet at the queue head has been taken by op issue. The whole beat is
-  // shown for both rows of an FP8 beat, and the lanes select the half.
+  // packet at the queue head has been taken by op issue. At one stream the
+  // whole beat is shown for both rows of an FP8 beat, and the lanes select
+  // the half. At two streams every entry is one take.
   assign row_valid = !pay_empty && (hdr_ahead != '0);
   assign final_beat = (pad_index == pay_out.extra);
-  assign beat_done = !pay_out.fp8 || high || (final_beat && pay_out.single_end);
+  assign beat_done = Pair || !pay_out.fp8 || high || (final_beat && pay_out.single_end);
   assign entry_done = final_beat && beat_done;
   assign row_data = pay_out.data;
   assign row_pad = pay_out.pad || (pad_index != '0);
@@ -271,6 +276,34 @@ module sbr_ingress_rows
   end
 
   // ==========================================================================
+  // Whole packets
+  // ==========================================================================
+
+  // A packet counts as whole two cycles after its last entry is written to
+  // the RAM. By then every entry of it is in the stage or readable behind
+  // it, so the stage delivers the packet at one entry per cycle from its
+  // first take on. Packets become whole in queue order, so the count says
+  // whether the packet at the head is whole.
+  logic              landed_last;
+  logic [AheadW-1:0] whole_count;
+  logic              whole_end;
+
+  assign whole_end = row_take && row_last;
+  assign row_whole = (whole_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_last <= 1'b0;
+      whole_count <= '0;
+    end else begin
+      landed_last <= write_valid && write_entry.last;
+      if (landed_last != whole_end) begin
+        whole_count <= landed_last ? whole_count + 1'b1 : whole_count - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -284,7 +317,7 @@ module sbr_ingress_rows
   logic                  last_take_low;
   logic                  last_take_popped;
 
-  assign entry_rows = pay_out.fp8 ?
+  assign entry_rows = (!Pair && pay_out.fp8) ?
       (EntryRowsW'(pay_out.extra) + 1'b1) * 2 - EntryRowsW'(pay_out.single_end) :
       EntryRowsW'(pay_out.extra) + 1'b1;
 
@@ -312,15 +345,22 @@ module sbr_ingress_rows
 
   a_row_credit_charge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (RowCountW+1)'(credits_used) + (RowCountW+1)'(push ? push_rows : '0) + (RowCountW+1)'(owed_charge ? owed_rows : '0) <=
+      (RowCountW+1)'(credits_used) + (RowCountW+1)'(charge_rows) + (RowCountW+1)'(owed_charge ? owed_rows : '0) <=
       (RowCountW+1)'(CREDITS));
 
   a_owed_once :
   assert property (@(posedge clk) disable iff (!rst_n) push && push_owed != '0 |-> !owed_pending);
 
-  a_push_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push |-> push_rows <= RowCountW'(2) && (push_rows != '0 || push_owed != '0));
+  a_charge_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_rows <= RowCountW'(Pair ? 1 : 2));
+
+  // At two streams the beat that closes an entry may have been charged for
+  // at the beat that opened it
+  if (!Pair) begin : g_push_charged
+    a_push_charged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push |-> charge_rows != '0 || push_owed != '0);
+  end
 
   a_payload_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !pay_full);
@@ -348,7 +388,8 @@ module sbr_ingress_rows
       row_take |-> pay_pop == (entry_rows_taken + 1'b1 == entry_rows));
 
   a_high_fp8_only :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_high |-> pay_out.fp8);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_high |-> pay_out.fp8 && !Pair);
 
   a_high_after_low :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,6 +404,26 @@ module sbr_ingress_rows
 
   a_frame_err_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_frame_err |-> row_last);
+
+  // A whole packet leaves the port at one row per take, with no gap
+  logic whole_taking;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_taking <= 1'b0;
+    end else if (row_take) begin
+      whole_taking <= row_whole && !row_last;
+    end
+  end
+
+  a_whole_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) whole_taking |-> row_valid);
+
+  a_whole_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_last |-> row_whole);
+
+  a_whole_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) row_whole && !whole_end |=> row_whole);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

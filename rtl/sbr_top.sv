@@ -10,13 +10,13 @@ module sbr_top
     input logic clk,
     input logic rst_n,
 
-    // Ingress stream
-    input  logic [  CFG.STREAM_BITS-1:0] s_axis_tdata,
-    input  logic [CFG.STREAM_BITS/8-1:0] s_axis_tkeep,
-    input  logic                         s_axis_tvalid,
-    output logic                         s_axis_tready,
-    input  logic                         s_axis_tlast,
-    input  logic [       TUSER_IN_W-1:0] s_axis_tuser,
+    // Ingress streams
+    input  logic [CFG.STREAMS-1:0][  CFG.STREAM_BITS-1:0] s_axis_tdata,
+    input  logic [CFG.STREAMS-1:0][CFG.STREAM_BITS/8-1:0] s_axis_tkeep,
+    input  logic [CFG.STREAMS-1:0]                        s_axis_tvalid,
+    output logic [CFG.STREAMS-1:0]                        s_axis_tready,
+    input  logic [CFG.STREAMS-1:0]                        s_axis_tlast,
+    input  logic [CFG.STREAMS-1:0][       TUSER_IN_W-1:0] s_axis_tuser,
 
     // Egress stream
     output logic [  CFG.STREAM_BITS-1:0] m_axis_tdata,
@@ -88,19 +88,29 @@ module sbr_top
   // Interconnect
   // ==========================================================================
 
-  // Ingress to issue and accumulator
+  // Ingress to issue and accumulator, one element per stream
+  localparam int RowW = dp_bits(CFG);
+
+  logic         [CFG.STREAMS-1:0] stream_enable;
+  logic         [CFG.STREAMS-1:0] stream_hdr_valid;
+  logic         [CFG.STREAMS-1:0] stream_hdr_ready;
+  hdr_req_t                       stream_hdr              [CFG.STREAMS];
+  logic         [CFG.STREAMS-1:0] hdr_arrival;
+  logic                           row_valid               [CFG.STREAMS];
+  logic                           row_ready               [CFG.STREAMS];
+  logic         [       RowW-1:0] row_data                [CFG.STREAMS];
+  logic                           row_last                [CFG.STREAMS];
+  logic                           row_pad                 [CFG.STREAMS];
+  logic                           row_frame_err           [CFG.STREAMS];
+  logic                           row_high                [CFG.STREAMS];
+  logic                           row_entry_last          [CFG.STREAMS];
+  logic                           row_whole               [CFG.STREAMS];
+  logic                           packet_retire           [CFG.STREAMS];
+
+  // Headers in arrival order and the command barrier counts
   logic                           hdr_valid;
   logic                           hdr_ready;
   hdr_req_t                       hdr_req;
-  logic                           row_valid;
-  logic                           row_ready;
-  logic         [      DataW-1:0] row_data;
-  logic                           row_last;
-  logic                           row_pad;
-  logic                           row_frame_err;
-  logic                           row_high;
-  logic                           row_entry_last;
-  logic                           packet_retire;
   logic         [  BARRIER_W-1:0] hdr_accepted_count;
   logic         [  BARRIER_W-1:0] hdr_taken_count;
 
@@ -289,45 +299,80 @@ module sbr_top
                           (cmd_rsp.status == ST_OK);
 
   // ==========================================================================
-  // Ingress parser and checker
+  // Ingress parser and checker, one per stream
   // ==========================================================================
 
-  sbr_ingress #(
-      .CFG      (CFG),
-      .hdr_req_t(hdr_req_t),
-      .cnt_evt_t(cnt_evt_t)
-  ) u_ingress (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .init_done         (init_done),
-      .enable            (ingress_enable),
-      .s_axis_tdata      (s_axis_tdata),
-      .s_axis_tkeep      (s_axis_tkeep),
-      .s_axis_tvalid     (s_axis_tvalid),
-      .s_axis_tready     (s_axis_tready),
-      .s_axis_tlast      (s_axis_tlast),
-      .s_axis_tuser      (s_axis_tuser),
-      .hdr_valid         (hdr_valid),
-      .hdr_ready         (hdr_ready),
-      .hdr               (hdr_req),
-      .row_valid         (row_valid),
-      .row_ready         (row_ready),
-      .row_data          (row_data),
-      .row_last          (row_last),
-      .row_pad           (row_pad),
-      .row_frame_err     (row_frame_err),
-      .row_high          (row_high),
-      .row_entry_last    (row_entry_last),
-      .packet_retire     (packet_retire),
-      .evt_valid         (evt_valid[EvIngress]),
-      .evt               (evt[EvIngress]),
-      .hdr_accepted_count(hdr_accepted_count),
-      .hdr_taken_count   (hdr_taken_count)
-  );
+  // Every stream takes the one-bit ingress enable of CTRL
+  assign stream_enable = {CFG.STREAMS{ingress_enable}};
+
+  for (genvar s = 0; s < CFG.STREAMS; s++) begin : g_ingress
+    // Counter sources: stream 0 at EvIngress, further streams after the
+    // release's sources, ingress before egress
+    localparam int EvSource = (s == 0) ? EvIngress : EVT_SOURCES + 2 * (s - 1);
+
+    sbr_ingress #(
+        .CFG      (CFG),
+        .STREAM   (s),
+        .hdr_req_t(hdr_req_t),
+        .cnt_evt_t(cnt_evt_t)
+    ) u_ingress (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .init_done     (init_done),
+        .enable        (stream_enable[s]),
+        .s_axis_tdata  (s_axis_tdata[s]),
+        .s_axis_tkeep  (s_axis_tkeep[s]),
+        .s_axis_tvalid (s_axis_tvalid[s]),
+        .s_axis_tready (s_axis_tready[s]),
+        .s_axis_tlast  (s_axis_tlast[s]),
+        .s_axis_tuser  (s_axis_tuser[s]),
+        .hdr_valid     (stream_hdr_valid[s]),
+        .hdr_ready     (stream_hdr_ready[s]),
+        .hdr           (stream_hdr[s]),
+        .row_valid     (row_valid[s]),
+        .row_ready     (row_ready[s]),
+        .row_data      (row_data[s]),
+        .row_last      (row_last[s]),
+        .row_pad       (row_pad[s]),
+        .row_frame_err (row_frame_err[s]),
+        .row_high      (row_high[s]),
+        .row_entry_last(row_entry_last[s]),
+        .row_whole     (row_whole[s]),
+        .packet_retire (packet_retire[s]),
+        .hdr_arrival   (hdr_arrival[s]),
+        .evt_valid     (evt_valid[EvSource]),
+        .evt           (evt[EvSource])
+    );
+
+`ifndef SYNTHESIS
+    // The two-stream accumulator starts a packet on row_whole and then
+    // expects every row of it in consecutive cycles
+    a_row_whole_at_last :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        row_valid[s] && row_ready[s] && row_last[s] |-> row_whole[s]);
+`endif
+  end
 
   // ==========================================================================
   // Slot-op pipeline
   // ==========================================================================
+
+  sbr_arrival_order #(
+      .CFG      (CFG),
+      .hdr_req_t(hdr_req_t)
+  ) u_arrival_order (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .arrival           (hdr_arrival),
+      .in_valid          (stream_hdr_valid),
+      .in_ready          (stream_hdr_ready),
+      .in_hdr            (stream_hdr),
+      .out_valid         (hdr_valid),
+      .out_ready         (hdr_ready),
+      .out_hdr           (hdr_req),
+      .hdr_accepted_count(hdr_accepted_count),
+      .hdr_taken_count   (hdr_taken_count)
+  );
 
   sbr_op_issue #(
       .CFG         (CFG),
@@ -566,15 +611,15 @@ module sbr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .phase          (phase),
-      .row_valid      (row_valid),
-      .row_ready      (row_ready),
-      .row_data       (row_data),
-      .row_last       (row_last),
-      .row_pad        (row_pad),
-      .row_frame_err  (row_frame_err),
-      .row_high       (row_high),
-      .row_entry_last (row_entry_last),
-      .packet_retire  (packet_retire),
+      .row_valid      (row_valid[0]),
+      .row_ready      (row_ready[0]),
+      .row_data       (row_data[0]),
+      .row_last       (row_last[0]),
+      .row_pad        (row_pad[0]),
+      .row_frame_err  (row_frame_err[0]),
+      .row_high       (row_high[0]),
+      .row_entry_last (row_entry_last[0]),
+      .packet_retire  (packet_retire[0]),
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
