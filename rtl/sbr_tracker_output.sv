@@ -115,6 +115,7 @@ module sbr_tracker_output
     // Header or replay decision
     next_dec_valid     = stage_valid && ((kind == OK_HDR) || (kind == OK_REPLAY));
     next_dec           = '0;
+    next_dec.stream    = hdr.stream;
     next_dec.accept    = accept;
     next_dec.overwrite = overwrite;
     next_dec.complete  = complete;
@@ -128,6 +129,7 @@ module sbr_tracker_output
       next_dec.gen  = stage_a2t.park_gen;
     end
     if (kind == OK_REPLAY) begin
+      next_dec.stream     = '0;
       next_dec.slot       = stage_a2t.op.target.slot;
       next_dec.gen        = stage_a2t.op.target.gen;
       next_dec.opcode     = RED_SUM;
