@@ -383,6 +383,42 @@ class Bench:
             return 1
         return 0
 
+    async def reset_mid_packet(self):
+        """Reset in mid-traffic. Everything queued is lost, and each sender
+        starts its packet in progress again from the header beat."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        dut.s_axis_tvalid.value = 0
+        dut.row_ready.value = 0
+        dut.hdr_ready.value = 0
+        dut.packet_retire.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axis_tready.value) != 0:
+                self.fail("tready while the logic behind it is in reset or not initialized")
+            await FallingEdge(dut.clk)
+        dut.init_done.value = 1
+        for stream in range(STREAMS):
+            self.at_port[stream].clear()
+            self.entry_queue[stream].clear()
+            self.beat_index[stream] = 0
+            self.presenting[stream] = False
+            self.taking[stream] = False
+            self.charged[stream] = 0
+            self.retire[stream] = 0
+            for packet in self.offer[stream]:
+                packet.end_cycle = None
+                packet.issued = False
+        self.waiting_issue.clear()
+        self.accepted = 0
+        self.taken = 0
+
     async def step(self):
         await FallingEdge(self.dut.clk)
         self.drive()
@@ -476,6 +512,26 @@ async def credits_fill(dut):
     bench.assert_clean("credits")
 
 
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with a packet in progress on each stream, then traffic again."""
+    bench = Bench(dut, 0x7E5E)
+    await bench.reset()
+    for stream in range(STREAMS):
+        bench.add_random(stream, 40)
+    resets = 0
+    for _ in range(3000):
+        await bench.step()
+        if all(index > 1 for index in bench.beat_index) and any(bench.entry_queue):
+            await bench.reset_mid_packet()
+            resets += 1
+            if resets == 3:
+                break
+    await bench.drain(20000)
+    bench.assert_clean("reset in traffic")
+    assert resets == 3
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
@@ -510,4 +566,4 @@ def test_ingress(stream_bits):
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+11"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 4 and failed == 0, f"{failed} of {total} tests failed"
+    assert total == 5 and failed == 0, f"{failed} of {total} tests failed"
