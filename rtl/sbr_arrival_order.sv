@@ -112,11 +112,13 @@ module sbr_arrival_order
 
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
-      in_ready[s] = out_ready && order_valid && (head_stream == STREAM_W'(s));
+      in_ready[s] = out_ready && (head_stream == STREAM_W'(s));
     end
   end
 
-  assign out_valid = order_valid && in_valid[head_stream];
+  // Every waiting header has an order entry, so the head stream alone says
+  // whether a header waits. At one stream this is the ingress handshake.
+  assign out_valid = in_valid[head_stream];
   assign out_hdr = in_hdr[head_stream];
   assign issue = out_valid && out_ready;
 
@@ -235,6 +237,9 @@ module sbr_arrival_order
 
   a_head_has_header :
   assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> in_valid[head_stream]);
+
+  a_order_matches_queues :
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid == (in_valid != '0));
 
   a_issue_in_arrival_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -898,7 +898,7 @@ module sbr_top
 
 `ifndef SYNTHESIS
   a_no_ingress_before_init :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> s_axis_tready == '0);
 
   a_no_egress_before_init :
   assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !m_axis_tvalid);
