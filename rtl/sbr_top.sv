@@ -92,7 +92,6 @@ module sbr_top
   // Ingress to issue and accumulator, one element per stream
   localparam int RowW = dp_bits(CFG);
 
-  logic         [CFG.STREAMS-1:0] stream_enable;
   logic         [CFG.STREAMS-1:0] stream_hdr_valid;
   logic         [CFG.STREAMS-1:0] stream_hdr_ready;
   hdr_req_t                       stream_hdr              [CFG.STREAMS];
@@ -289,9 +288,9 @@ module sbr_top
   localparam int EvBuilder = 3;
   localparam int EvReliability = 4;
   localparam int EvEgress = 5;
+  localparam int EvIngress1 = 6;
   /* verilator lint_off UNUSEDPARAM */
   // Stream-1 sources exist at two streams only
-  localparam int EvIngress1 = 6;
   localparam int EvEgress1 = 7;
   /* verilator lint_on UNUSEDPARAM */
 
@@ -308,13 +307,8 @@ module sbr_top
   // Ingress parser and checker, one per stream
   // ==========================================================================
 
-  // Every stream takes the one-bit ingress enable of CTRL
-  assign stream_enable = {CFG.STREAMS{ingress_enable}};
-
   for (genvar s = 0; s < CFG.STREAMS; s++) begin : g_ingress
-    // Counter sources: stream 0 at EvIngress, further streams after the
-    // release's sources, ingress before egress
-    localparam int EvSource = (s == 0) ? EvIngress : EVT_SOURCES + 2 * (s - 1);
+    localparam int EvSource = (s == 0) ? EvIngress : EvIngress1;
 
     sbr_ingress #(
         .CFG      (CFG),
@@ -325,7 +319,7 @@ module sbr_top
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .init_done     (init_done),
-        .enable        (stream_enable[s]),
+        .enable        (ingress_enable[s]),
         .s_axis_tdata  (s_axis_tdata[s]),
         .s_axis_tkeep  (s_axis_tkeep[s]),
         .s_axis_tvalid (s_axis_tvalid[s]),
