@@ -46,6 +46,7 @@ rtl/sbr_result_errors.sv
 rtl/sbr_result_pack.sv
 rtl/sbr_result_start.sv
 rtl/sbr_result_builder.sv
+rtl/sbr_egress_stream.sv
 rtl/sbr_egress_sched.sv
 rtl/sbr_counters.sv
 rtl/sbr_event_queue.sv

@@ -12,38 +12,50 @@ module sbr_egress_sched
     parameter type beat_tag_t = sbr_pkg::beat_tag_t,
     parameter type cnt_evt_t = sbr_pkg::cnt_evt_t
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                init_done,
-    input  logic       [                  23:0] weights,
-    input  logic                                res_backlog,
-    input  logic                                cpy_backlog,
-    output logic                                grant_result,
-    output logic                                grant_copy,
-    input  logic                                read_start,
-    input  logic                                pkt_valid,
-    input  logic                                pkt_skip,
-    output logic                                pkt_ready,
-    input  logic       [   CFG.STREAM_BITS-1:0] pkt_data,
-    input  logic       [ CFG.STREAM_BITS/8-1:0] pkt_keep,
-    input  logic                                pkt_last,
-    input  tuser_out_t                          pkt_user,
-    input  beat_tag_t                           pkt_tag,
-    input  logic                                notify_valid,
-    output logic                                notify_ready,
-    input  pkt_meta_t                           notify,
-    output logic                                notify_credit,
-    output logic                                sent_valid,
-    input  logic                                sent_ready,
-    output slot_ref_t                           sent_ref,
-    output logic       [   CFG.STREAM_BITS-1:0] m_axis_tdata,
-    output logic       [ CFG.STREAM_BITS/8-1:0] m_axis_tkeep,
-    output logic                                m_axis_tvalid,
-    input  logic                                m_axis_tready,
-    output logic                                m_axis_tlast,
-    output logic       [$bits(tuser_out_t)-1:0] m_axis_tuser,
-    output logic                                evt_valid,
-    output cnt_evt_t                            evt
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        init_done,
+    input  logic [23:0] weights,
+    input  logic        res_backlog,
+    input  logic        cpy_backlog,
+    output logic        grant_result,
+    output logic        grant_copy,
+    input  logic        read_start,
+
+    // Packet presented by the builder, and its beats on each stream
+    input  logic                                                pkt_valid,
+    input  logic                                                pkt_skip,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the new result flag of the presented packet is read here
+    input  beat_tag_t                                           pkt_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                pkt_drop,
+    output logic       [CFG.STREAMS-1:0]                        stream_busy,
+    output logic       [CFG.STREAMS-1:0]                        beat_pull,
+    input  logic       [CFG.STREAMS-1:0][  CFG.STREAM_BITS-1:0] beat_data,
+    input  logic       [CFG.STREAMS-1:0][CFG.STREAM_BITS/8-1:0] beat_keep,
+    input  logic       [CFG.STREAMS-1:0]                        beat_last,
+    input  tuser_out_t                                          beat_user  [CFG.STREAMS],
+    input  beat_tag_t                                           beat_tag   [CFG.STREAMS],
+
+    // Notifications and sent ops
+    input  logic      notify_valid,
+    output logic      notify_ready,
+    input  pkt_meta_t notify,
+    output logic      notify_credit,
+    output logic      sent_valid,
+    input  logic      sent_ready,
+    output slot_ref_t sent_ref,
+
+    // Egress streams
+    output logic     [CFG.STREAMS-1:0][   CFG.STREAM_BITS-1:0] m_axis_tdata,
+    output logic     [CFG.STREAMS-1:0][ CFG.STREAM_BITS/8-1:0] m_axis_tkeep,
+    output logic     [CFG.STREAMS-1:0]                         m_axis_tvalid,
+    input  logic     [CFG.STREAMS-1:0]                         m_axis_tready,
+    output logic     [CFG.STREAMS-1:0]                         m_axis_tlast,
+    output logic     [CFG.STREAMS-1:0][$bits(tuser_out_t)-1:0] m_axis_tuser,
+    output logic     [CFG.STREAMS-1:0]                         evt_valid,
+    output cnt_evt_t                                           evt          [CFG.STREAMS]
 );
 
   // ==========================================================================
@@ -57,7 +69,10 @@ module sbr_egress_sched
   localparam int SentCountW = $clog2(SentDepth + 1);
   localparam int SentW = $bits(slot_ref_t);
   localparam int WeightW = 8;
-  localparam int OrderDepth = 4;
+  localparam int Streams = CFG.STREAMS;
+  localparam int OrderDepth = packet_buffers(CFG) + 1;
+  localparam int BusyCountW = $clog2(MAX_STREAMS + 1);
+  localparam int OweW = 3;
   localparam int OrderCountW = $clog2(OrderDepth + 1);
 
   typedef enum logic [1:0] {
@@ -107,6 +122,7 @@ module sbr_egress_sched
   logic                             order_full;
   logic                             order_empty;
   logic           [OrderCountW-1:0] order_count;
+  logic                             order_room_out;
 
   logic           [            2:0] eligible;
   assign eligible[CL_RESULT] = init_done && res_backlog;
@@ -156,9 +172,9 @@ module sbr_egress_sched
   logic notify_take;
   logic decide;
 
-  assign grant_result = pick_valid && (pick == CL_RESULT) && !order_full;
-  assign grant_copy   = pick_valid && (pick == CL_COPY) && !order_full;
-  assign notify_take  = pick_valid && (pick == CL_NOTIFY) && !order_full;
+  assign grant_result = pick_valid && (pick == CL_RESULT) && !order_room_out;
+  assign grant_copy   = pick_valid && (pick == CL_COPY) && !order_room_out;
+  assign notify_take  = pick_valid && (pick == CL_NOTIFY) && !order_room_out;
   assign notify_ready = notify_take;
   assign decide       = read_start || notify_take;
 
@@ -176,14 +192,22 @@ module sbr_egress_sched
   // Packet order
   // ==========================================================================
 
-  order_t              order_in;
-  order_t              order_head;
-  logic   [OrderW-1:0] order_rdata;
-  logic                order_pop;
+  order_t                  order_in;
+  order_t                  order_head;
+  logic   [    OrderW-1:0] order_rdata;
+  logic                    order_pop;
+  logic   [   Streams-1:0] in_packet;
+  logic   [BusyCountW-1:0] busy_count;
 
   assign order_in.notice = notify_take;
   assign order_in.meta   = notify;
   assign order_head      = order_t'(order_rdata);
+
+  // A packet leaves the order when it is bound to a stream, and it keeps its
+  // entry's worth of room until its last beat is pulled, as a packet at the
+  // head of one stream always did.
+  assign busy_count      = BusyCountW'($countones(in_packet));
+  assign order_room_out  = (32'(order_count) + 32'(busy_count)) >= OrderDepth;
 
   sbr_fifo #(
       .WIDTH(OrderW),
@@ -201,205 +225,260 @@ module sbr_egress_sched
   );
 
   // ==========================================================================
-  // Beat pull
+  // Stream binding
   // ==========================================================================
 
   // Beats are pulled only on registered state, never on m_axis_tready, so
-  // the packet-buffer read address does not depend on an input port.
-  logic                        skid_valid;
-  logic                        in_packet;
-  logic       [SentCountW-1:0] sent_owed;
-  logic                        sent_room;
-  logic                        head_notice;
-  logic                        head_built;
-  logic                        pull_skip;
-  logic                        pull_beat;
-  logic                        sent_pop;
-  hdr_t                        notify_hdr;
-  logic       [     DataW-1:0] beat_data;
-  beat_side_t                  beat_side;
+  // the packet-buffer read address does not depend on an input port. The
+  // head of the order goes to the lowest free stream, so a held stream never
+  // holds the other.
+  logic       [ Streams-1:0] skid_valid;
+  logic       [ Streams-1:0] stream_free;
+  logic       [ Streams-1:0] sent_room;
+  logic       [ Streams-1:0] first_pull;
+  logic       [ Streams-1:0] pull;
+  logic                      any_free;
+  logic       [STREAM_W-1:0] target;
+  logic                      head_notice;
+  logic                      head_built;
+  logic                      pull_skip;
+  logic                      dispatch;
+  hdr_t                      notify_hdr;
+  logic       [   DataW-1:0] notice_data;
+  beat_side_t                notice_side;
+  logic       [   DataW-1:0] pull_data   [Streams];
+  beat_side_t                pull_side   [Streams];
 
-  // A new result may start only while the sent queue has room for its entry
-  assign sent_room = (sent_owed < SentCountW'(SentDepth));
+  // At two streams a packet is not bound to a stream that holds a stalled
+  // beat, while the other may take it. One stream keeps pulling into its
+  // skid, which is what sends packets back to back.
+  logic       [ Streams-1:0] ready_seen;
+  logic       [ Streams-1:0] stalled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_seen <= '0;
+    end else begin
+      ready_seen <= m_axis_tready;
+    end
+  end
+
+  assign stalled     = (Streams > 1) ? (m_axis_tvalid & ~ready_seen) : '0;
+  assign stream_free = ~skid_valid & ~in_packet & ~stalled;
+  assign any_free    = (stream_free != '0);
+
+  always_comb begin
+    target = '0;
+    for (int s = Streams - 1; s >= 0; s--) begin
+      if (stream_free[s]) begin
+        target = STREAM_W'(s);
+      end
+    end
+  end
 
   assign head_notice = !order_empty && order_head.notice;
   assign head_built = !order_empty && !order_head.notice && pkt_valid;
-  assign pull_skip = head_built && pkt_skip;
-  assign pull_beat = !skid_valid && (head_notice || (head_built && !pkt_skip &&
-      (in_packet || !pkt_tag.new_result || sent_room)));
+  assign pull_skip = head_built && pkt_skip && !(&in_packet);
+  assign dispatch = any_free && (head_notice || (head_built && !pkt_skip &&
+      (!pkt_tag.new_result || sent_room[target])));
 
-  assign pkt_ready = pull_skip || (pull_beat && !head_notice);
-  assign order_pop = pull_skip || (pull_beat && (head_notice || pkt_last));
+  assign order_pop = pull_skip || dispatch;
+  assign pkt_drop = pull_skip;
+  assign stream_busy = in_packet;
 
   assign notify_hdr = make_hdr(order_head.meta);
+  assign notice_data = DataW'(notify_hdr);
 
   always_comb begin
-    beat_side = '0;
-    if (head_notice) begin
-      beat_data        = DataW'(notify_hdr);
-      beat_side.keep   = '1;
-      beat_side.last   = 1'b1;
-      beat_side.user   = UserW'(make_tuser(order_head.meta));
-      beat_side.notice = 1'b1;
-      beat_side.group  = order_head.meta.group;
-    end else begin
-      beat_data            = pkt_data;
-      beat_side.keep       = pkt_keep;
-      beat_side.last       = pkt_last;
-      beat_side.user       = UserW'(pkt_user);
-      beat_side.new_result = pkt_tag.new_result;
-      beat_side.slot       = pkt_tag.slot;
-      beat_side.gen        = pkt_tag.gen;
-      beat_side.group      = pkt_tag.group;
-    end
+    notice_side        = '0;
+    notice_side.keep   = '1;
+    notice_side.last   = 1'b1;
+    notice_side.user   = UserW'(make_tuser(order_head.meta));
+    notice_side.notice = 1'b1;
+    notice_side.group  = order_head.meta.group;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_packet <= 1'b0;
-    end else if (pull_beat) begin
-      in_packet <= !beat_side.last;
-    end
-  end
+  for (genvar s = 0; s < Streams; s++) begin : g_pull
+    assign first_pull[s] = dispatch && (target == STREAM_W'(s));
+    assign pull[s] = first_pull[s] || (in_packet[s] && !skid_valid[s]);
+    assign beat_pull[s] = pull[s] && !(first_pull[s] && head_notice);
 
-  // Sent entries owed: counted from the first beat of a new result, so the
-  // queue never overflows while packets are on their way out.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_owed <= '0;
-    end else if ((pull_beat && !in_packet && beat_side.new_result) != sent_pop) begin
-      sent_owed <= sent_pop ? sent_owed - 1'b1 : sent_owed + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Output stage
-  // ==========================================================================
-
-  // m_axis is the main register. A beat pulled while m_axis stalls waits in
-  // the skid register, and no beat is pulled while the skid holds one.
-  beat_side_t             out_side;
-  beat_side_t             skid_side;
-  logic       [DataW-1:0] skid_data;
-  logic                   main_free;
-  logic                   main_load;
-  logic                   skid_load;
-  logic                   packet_done;
-
-  assign main_free = !m_axis_tvalid || m_axis_tready;
-  assign main_load = main_free && (skid_valid || pull_beat);
-  assign skid_load = !main_free && pull_beat;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axis_tvalid <= 1'b0;
-      out_side      <= '0;
-      skid_valid    <= 1'b0;
-      skid_side     <= '0;
-    end else begin
-      if (main_load) begin
-        m_axis_tvalid <= 1'b1;
-        out_side      <= skid_valid ? skid_side : beat_side;
-      end else if (m_axis_tready) begin
-        m_axis_tvalid <= 1'b0;
+    always_comb begin
+      pull_side[s] = '0;
+      if (first_pull[s] && head_notice) begin
+        pull_data[s] = notice_data;
+        pull_side[s] = notice_side;
+      end else begin
+        pull_data[s]            = beat_data[s];
+        pull_side[s].keep       = beat_keep[s];
+        pull_side[s].last       = beat_last[s];
+        pull_side[s].user       = UserW'(beat_user[s]);
+        pull_side[s].new_result = beat_tag[s].new_result;
+        pull_side[s].slot       = beat_tag[s].slot;
+        pull_side[s].gen        = beat_tag[s].gen;
+        pull_side[s].group      = beat_tag[s].group;
       end
+    end
 
-      if (skid_load) begin
-        skid_valid <= 1'b1;
-        skid_side  <= beat_side;
-      end else if (main_free) begin
-        skid_valid <= 1'b0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_packet[s] <= 1'b0;
+      end else if (pull[s]) begin
+        in_packet[s] <= !pull_side[s].last;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (main_load) begin
-      m_axis_tdata <= skid_valid ? skid_data : beat_data;
-    end
-    if (skid_load) begin
-      skid_data <= beat_data;
-    end
+  // ==========================================================================
+  // Output stages
+  // ==========================================================================
+
+  beat_side_t               out_side     [Streams];
+  logic       [Streams-1:0] packet_done;
+  logic       [Streams-1:0] notice_taken;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_stream
+    sbr_egress_stream #(
+        .CFG      (CFG),
+        .side_t   (beat_side_t),
+        .cnt_evt_t(cnt_evt_t),
+        .STREAM   (s)
+    ) u_stream (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pull         (pull[s]),
+        .pull_data    (pull_data[s]),
+        .pull_side    (pull_side[s]),
+        .skid_valid   (skid_valid[s]),
+        .m_axis_tdata (m_axis_tdata[s]),
+        .m_axis_tvalid(m_axis_tvalid[s]),
+        .m_axis_tready(m_axis_tready[s]),
+        .out_side     (out_side[s]),
+        .packet_done  (packet_done[s]),
+        .notice_taken (notice_taken[s]),
+        .evt_valid    (evt_valid[s]),
+        .evt          (evt[s])
+    );
+
+    assign m_axis_tkeep[s] = out_side[s].keep;
+    assign m_axis_tlast[s] = out_side[s].last;
+    assign m_axis_tuser[s] = out_side[s].user;
   end
 
-  assign m_axis_tkeep = out_side.keep;
-  assign m_axis_tlast = out_side.last;
-  assign m_axis_tuser = out_side.user;
+  // A notification stops counting against its queue once its beat is taken.
+  // Two taken in one cycle return their credits one after the other.
+  logic [BusyCountW-1:0] notices_now;
+  logic [      OweW-1:0] credit_owed;
+  logic [      OweW-1:0] credit_total;
 
-  assign packet_done  = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+  assign notices_now  = BusyCountW'($countones(notice_taken));
+  assign credit_total = credit_owed + OweW'(notices_now);
 
-  // A notification stops counting against its queue once its beat is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notify_credit <= 1'b0;
+      credit_owed   <= '0;
     end else begin
-      notify_credit <= m_axis_tvalid && m_axis_tready && out_side.notice;
+      notify_credit <= (credit_total != '0);
+      credit_owed   <= (credit_total != '0) ? credit_total - 1'b1 : '0;
     end
   end
 
   // ==========================================================================
-  // Sent queue
+  // Sent queues
   // ==========================================================================
 
-  slot_ref_t                  sent_in;
-  logic                       sent_push;
-  logic                       sent_full;
-  logic                       sent_empty;
-  logic      [     SentW-1:0] sent_rdata;
-  logic      [SentCountW-1:0] sent_count;
+  // Each stream queues the sent ops of its own packets. Sent entries owed are
+  // counted from the first beat of a new result, so a queue never overflows
+  // while packets are on their way out.
+  logic [   Streams-1:0] sent_empty;
+  logic [   Streams-1:0] sent_full;
+  logic [   Streams-1:0] sent_pop;
+  logic [     SentW-1:0] sent_rdata [Streams];
+  logic [SentCountW-1:0] sent_count [Streams];
+  logic [SentCountW-1:0] sent_owed  [Streams];
 
-  always_comb begin
-    sent_in        = '0;
-    sent_in.slot   = out_side.slot;
-    sent_in.gen    = out_side.gen;
-    sent_in.mark   = MARK_NONE;
-    sent_in.reason = NT_NONE;
+  for (genvar s = 0; s < Streams; s++) begin : g_sent
+    slot_ref_t sent_in;
+    logic      sent_push;
+    logic      owe;
+
+    always_comb begin
+      sent_in        = '0;
+      sent_in.slot   = out_side[s].slot;
+      sent_in.gen    = out_side[s].gen;
+      sent_in.mark   = MARK_NONE;
+      sent_in.reason = NT_NONE;
+    end
+
+    assign sent_push = packet_done[s] && out_side[s].new_result;
+    assign sent_room[s] = (sent_owed[s] < SentCountW'(SentDepth));
+    assign owe = first_pull[s] && !head_notice && pkt_tag.new_result;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_owed[s] <= '0;
+      end else if (owe != sent_pop[s]) begin
+        sent_owed[s] <= sent_pop[s] ? sent_owed[s] - 1'b1 : sent_owed[s] + 1'b1;
+      end
+    end
+
+    sbr_fifo #(
+        .WIDTH(SentW),
+        .DEPTH(SentDepth)
+    ) u_sent_fifo (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (sent_push),
+        .wdata(sent_in),
+        .full (sent_full[s]),
+        .pop  (sent_pop[s]),
+        .rdata(sent_rdata[s]),
+        .empty(sent_empty[s]),
+        .count(sent_count[s])
+    );
   end
 
-  assign sent_push = packet_done && out_side.new_result;
-  assign sent_pop  = sent_valid && sent_ready;
+  // One sent op at a time, the queue after the last one served first. The
+  // choice is kept while the op waits, so the output stays stable.
+  logic [STREAM_W-1:0] sent_pick;
+  logic [STREAM_W-1:0] sent_last;
+  logic [STREAM_W-1:0] sent_held_pick;
+  logic                sent_waiting;
+  logic [STREAM_W-1:0] sent_other;
 
-  sbr_fifo #(
-      .WIDTH(SentW),
-      .DEPTH(SentDepth)
-  ) u_sent_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (sent_push),
-      .wdata(sent_in),
-      .full (sent_full),
-      .pop  (sent_pop),
-      .rdata(sent_rdata),
-      .empty(sent_empty),
-      .count(sent_count)
-  );
-
-  assign sent_valid = !sent_empty;
-  assign sent_ref   = slot_ref_t'(sent_rdata);
-
-  // ==========================================================================
-  // Counter event
-  // ==========================================================================
-
-  cnt_evt_t packet_out_evt;
+  assign sent_other = (Streams > 1) ? ~sent_last : '0;
 
   always_comb begin
-    packet_out_evt             = '0;
-    packet_out_evt.kind        = CE_PACKET_OUT;
-    packet_out_evt.group_valid = 1'b1;
-    packet_out_evt.group       = out_side.group;
-    packet_out_evt.reason      = DROP_NONE;
-    packet_out_evt.fault       = EV_NONE;
-    packet_out_evt.slot        = out_side.slot;
+    if (sent_waiting) begin
+      sent_pick = sent_held_pick;
+    end else if (!sent_empty[sent_other]) begin
+      sent_pick = sent_other;
+    end else begin
+      sent_pick = sent_last;
+    end
+  end
+
+  assign sent_valid = !sent_empty[sent_pick];
+  assign sent_ref   = slot_ref_t'(sent_rdata[sent_pick]);
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      sent_pop[s] = sent_valid && sent_ready && (sent_pick == STREAM_W'(s));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_valid <= 1'b0;
-      evt       <= '0;
+      sent_last      <= '0;
+      sent_held_pick <= '0;
+      sent_waiting   <= 1'b0;
     end else begin
-      evt_valid <= packet_done;
-      evt       <= packet_out_evt;
+      sent_waiting   <= sent_valid && !sent_ready;
+      sent_held_pick <= sent_pick;
+      if (sent_valid && sent_ready) begin
+        sent_last <= sent_pick;
+      end
     end
   end
 
@@ -409,29 +488,21 @@ module sbr_egress_sched
 
 `ifndef SYNTHESIS
   // Handshake holds
-  localparam int OutBundleW = 1 + DataW + KeepW + 1 + UserW;
   localparam int SentBundleW = 1 + SentW;
 
-  logic                   out_stalled;
   logic                   sent_stalled;
   logic [            2:0] decisions;
-  logic [ OutBundleW-1:0] out_bundle;
   logic [SentBundleW-1:0] sent_bundle;
 
-  assign out_stalled = m_axis_tvalid && !m_axis_tready;
   assign sent_stalled = sent_valid && !sent_ready;
   assign decisions = {grant_result, grant_copy, notify_take};
-  assign out_bundle = {m_axis_tvalid, m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser};
   assign sent_bundle = {sent_valid, sent_ref};
 
   // Waived because the disable iff terms are the only synchronous use of
   // rst_n, which the linter reports as a mixed reset.
   /* verilator lint_off SYNCASYNCNET */
   a_idle_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !m_axis_tvalid);
-
-  a_m_axis_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_stalled |=> $stable(out_bundle));
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> m_axis_tvalid == '0);
 
   a_one_decision :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(decisions));
@@ -442,28 +513,45 @@ module sbr_egress_sched
   a_built_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_valid |-> order_count != '0);
 
-  a_no_pull_past_skid :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !pull_beat);
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !order_full);
 
-  // Full rate: a cycle with m_axis_tready high leaves the skid empty, so a
-  // beat can be pulled in every cycle that m_axis takes one.
-  a_skid_empty_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tready |=> !skid_valid);
+  a_one_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first_pull));
+
+  a_bind_free_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) (first_pull & ~stream_free) == '0);
+
+  a_bind_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && pull_skip));
 
   a_notify_between_packets :
-  assert property (@(posedge clk) disable iff (!rst_n) in_packet |-> !head_notice);
+  assert property (@(posedge clk) disable iff (!rst_n) (first_pull & in_packet) == '0);
 
-  a_sent_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_push |-> !sent_full);
-
-  a_sent_owed_range :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_owed <= SentCountW'(SentDepth));
-
-  a_sent_fifo_within_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_count <= sent_owed);
+  a_credit_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_owed <= OweW'(Streams));
 
   a_sent_stable :
   assert property (@(posedge clk) disable iff (!rst_n) sent_stalled |=> $stable(sent_bundle));
+
+  for (genvar s = 0; s < Streams; s++) begin : g_sent_checks
+    a_sent_fifo_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        packet_done[s] && out_side[s].new_result |-> !sent_full[s]);
+
+    a_sent_owed_range :
+    assert property (@(posedge clk) disable iff (!rst_n) sent_owed[s] <= SentCountW'(SentDepth));
+
+    a_sent_fifo_within_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) sent_count[s] <= sent_owed[s]);
+
+    a_m_axis_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid[s] && !m_axis_tready[s] |=> m_axis_tvalid[s] &&
+        $stable(
+        {m_axis_tdata[s], m_axis_tkeep[s], m_axis_tlast[s], m_axis_tuser[s]}
+    ));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -9,7 +9,8 @@ module sbr_packet_buffer
     parameter  type      pkt_meta_t  = sbr_pkg::pkt_meta_t,
     parameter  type      tuser_out_t = sbr_pkg::tuser_out_t,
     parameter  type      beat_tag_t  = sbr_pkg::beat_tag_t,
-    localparam int       RowBits     = $clog2(rows(CFG))
+    localparam int       Banks       = CFG.STREAMS,
+    localparam int       BankBits    = $clog2(rows(CFG) / CFG.STREAMS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,10 +27,10 @@ module sbr_packet_buffer
     input logic      [GEN_W-1:0] meta_gen,
     input pkt_meta_t             meta,
 
-    // Narrowed rows and the check after the last one
-    input  logic                            wr_valid,
-    input  logic      [        RowBits-1:0] wr_row,
-    input  logic      [CFG.STREAM_BITS-1:0] wr_data,
+    // Narrowed beats, one write port per bank, and the check after the last
+    input  logic      [          Banks-1:0] wr_valid,
+    input  logic      [       BankBits-1:0] wr_row   [Banks],
+    input  logic      [CFG.STREAM_BITS-1:0] wr_data  [Banks],
     input  logic                            finish,
     input  logic                            finish_ok,
     output logic                            free,
@@ -133,26 +134,48 @@ module sbr_packet_buffer
   // ==========================================================================
 
   // The row of next cycle's beat is read in every ready cycle. The stream
-  // then never waits on the RAM and needs no output hold.
+  // then never waits on the RAM and needs no output hold. Payload beat j
+  // sits in bank j mod Banks.
+  localparam int RowBits = $clog2(Rows);
+
   logic [  BeatW-1:0] next_beat;
   logic [RowBits-1:0] read_row;
   logic [  DataW-1:0] row_data;
+  logic [  DataW-1:0] bank_data [Banks];
+  logic               read_en;
 
   assign next_beat = beat + BeatW'(beat_accept);
   assign read_row  = (next_beat == '0) ? '0 : RowBits'(next_beat - 1'b1);
+  assign read_en   = ready && kept;
 
-  sbr_ram_1r1w #(
-      .WIDTH(DataW),
-      .DEPTH(Rows)
-  ) u_rows (
-      .clk    (clk),
-      .rd_en  (ready && kept),
-      .rd_addr(read_row),
-      .rd_data(row_data),
-      .wr_en  (wr_valid),
-      .wr_addr(wr_row),
-      .wr_data(wr_data)
-  );
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    sbr_ram_1r1w #(
+        .WIDTH(DataW),
+        .DEPTH(Rows / Banks)
+    ) u_rows (
+        .clk    (clk),
+        .rd_en  (read_en),
+        .rd_addr(BankBits'(read_row >> (Banks - 1))),
+        .rd_data(bank_data[bank]),
+        .wr_en  (wr_valid[bank]),
+        .wr_addr(wr_row[bank]),
+        .wr_data(wr_data[bank])
+    );
+  end
+
+  if (Banks == 1) begin : g_one_bank
+    assign row_data = bank_data[0];
+  end else begin : g_two_banks
+    logic read_odd;
+
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_odd <= read_row[0];
+      end
+    end
+
+    assign row_data = read_odd ? bank_data[1] : bank_data[0];
+  end
 
   // ==========================================================================
   // Beat
@@ -200,7 +223,7 @@ module sbr_packet_buffer
 
   a_fill_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_valid || finish || meta_valid) |-> state == BUF_FILL);
+      ((wr_valid != '0) || finish || meta_valid) |-> state == BUF_FILL);
 
   a_accept_ready :
   assert property (@(posedge clk) disable iff (!rst_n) beat_accept |-> state == BUF_READY);

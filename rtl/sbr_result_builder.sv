@@ -42,11 +42,12 @@ module sbr_result_builder
     output logic                   copy_done,
 
     // Buffer read port
-    output logic                                  rd_valid,
-    output buf_addr_t                             rd_addr,
-    input  logic      [CFG.STREAM_BITS/16*32-1:0] rd_data,
-    input  logic      [   CFG.STREAM_BITS/16-1:0] rd_sbe,
-    input  logic      [   CFG.STREAM_BITS/16-1:0] rd_ded,
+    output logic                                 rd_valid,
+    output buf_addr_t                            rd_addr,
+    output logic                                 rd_low_only,
+    input  logic      [dp_lanes(CFG)*WORD_W-1:0] rd_data,
+    input  logic      [       dp_lanes(CFG)-1:0] rd_sbe,
+    input  logic      [       dp_lanes(CFG)-1:0] rd_ded,
 
     // Class grants from egress
     output logic res_backlog,
@@ -55,15 +56,18 @@ module sbr_result_builder
     input  logic grant_copy,
     output logic read_start,
 
-    // Packets in read order
-    output logic                               out_valid,
-    output logic                               out_skip,
-    input  logic                               out_ready,
-    output logic       [  CFG.STREAM_BITS-1:0] out_data,
-    output logic       [CFG.STREAM_BITS/8-1:0] out_keep,
-    output logic                               out_last,
-    output tuser_out_t                         out_user,
-    output beat_tag_t                          out_tag,
+    // Packet presented in read order, bound to a stream by its first beat
+    output logic                                                pkt_valid,
+    output logic                                                pkt_skip,
+    output beat_tag_t                                           pkt_tag,
+    input  logic                                                pkt_drop,
+    input  logic       [CFG.STREAMS-1:0]                        stream_busy,
+    input  logic       [CFG.STREAMS-1:0]                        beat_pull,
+    output logic       [CFG.STREAMS-1:0][  CFG.STREAM_BITS-1:0] beat_data,
+    output logic       [CFG.STREAMS-1:0][CFG.STREAM_BITS/8-1:0] beat_keep,
+    output logic       [CFG.STREAMS-1:0]                        beat_last,
+    output tuser_out_t                                          beat_user  [CFG.STREAMS],
+    output beat_tag_t                                           beat_tag   [CFG.STREAMS],
 
     // Errors
     output logic      poison_valid,
@@ -80,17 +84,20 @@ module sbr_result_builder
   // ==========================================================================
 
   localparam int Lanes = lanes(CFG);
+  localparam int Streams = CFG.STREAMS;
+  localparam int DpLanes = dp_lanes(CFG);
+  localparam int DpRows = dp_rows(CFG);
   localparam int Rows = rows(CFG);
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int ByteW = 8;
   localparam int HalfW = 16;
   localparam int SlotBits = $clog2(CFG.SLOTS);
-  localparam int RowBits = $clog2(Rows);
+  localparam int BankBits = $clog2(DpRows);
   localparam int BeatShift = $clog2(KeepW);
   localparam int RowBytesW = BeatShift + 1;
-  localparam int Buffers = 3;
-  localparam int BufW = 2;
+  localparam int Buffers = packet_buffers(CFG);
+  localparam int BufW = $clog2(Buffers);
   localparam int OrderCountW = $clog2(Buffers + 1);
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
   localparam int OpenW = 2;
@@ -103,6 +110,7 @@ module sbr_result_builder
     logic [ROW_W-1:0]     row;
     logic                 first;
     logic                 last;
+    logic                 low_only;
     logic [RowBytesW-1:0] row_bytes;
     dtype_e               dtype;
     logic [SLOT_W-1:0]    slot;
@@ -113,12 +121,12 @@ module sbr_result_builder
   } row_tag_t;
 
   // Balanced adder tree, so the count costs about one add of delay
-  function automatic logic [WordCountW-1:0] count_words(logic [Lanes-1:0] flags);
-    logic [WordCountW-1:0] node[2*Lanes-1];
-    for (int i = 0; i < Lanes; i++) begin
-      node[Lanes-1+i] = WordCountW'(flags[i]);
+  function automatic logic [WordCountW-1:0] count_words(logic [DpLanes-1:0] flags);
+    logic [WordCountW-1:0] node[2*DpLanes-1];
+    for (int i = 0; i < DpLanes; i++) begin
+      node[DpLanes-1+i] = WordCountW'(flags[i]);
     end
-    for (int i = Lanes - 2; i >= 0; i--) begin
+    for (int i = DpLanes - 2; i >= 0; i--) begin
       node[i] = node[2*i+1] + node[2*i+2];
     end
     return node[0];
@@ -200,6 +208,7 @@ module sbr_result_builder
   logic      [GROUP_W-1:0] rd_group;
   logic      [  SEQ_W-1:0] rd_seq;
   logic                    rd_identity;
+  logic                    rd_odd;
   logic                    issue_final;
   logic      [  OpenW-1:0] checks_open;
 
@@ -274,6 +283,9 @@ module sbr_result_builder
   logic     [    ROW_W-1:0] issue_last_row;
   logic     [    ROW_W-1:0] start_last_row;
   logic     [    ROW_W-1:0] meta_last_row;
+  logic                     start_low_only;
+  logic                     meta_low_only;
+  logic                     issue_odd;
   logic                     meta_one_row;
   logic     [RowBytesW-1:0] issue_last_bytes;
   logic                     identity_now;
@@ -288,6 +300,7 @@ module sbr_result_builder
   // length compare and the row count stays off the path to read_start.
   assign issue_last_row = meta_arrives ? meta_last_row : rd_last_row;
   assign issue_final = rd_active && (meta_arrives ? meta_one_row : (rd_row == rd_last_row));
+  assign issue_odd = meta_arrives ? meta_low_only : rd_odd;
 
   // A copy or re-send must name the chunk whose result the slot holds. The
   // stored identity comes out of the meta RAM with row 0.
@@ -311,10 +324,12 @@ module sbr_result_builder
       rd_group      <= '0;
       rd_seq        <= '0;
       rd_identity   <= 1'b0;
+      rd_odd        <= 1'b0;
     end else if (go) begin
       rd_active     <= 1'b1;
       rd_row        <= '0;
       rd_last_row   <= start_last_row;
+      rd_odd        <= start_low_only;
       rd_slot       <= go_slot;
       rd_buf        <= free_index;
       rd_known      <= go_known;
@@ -333,14 +348,17 @@ module sbr_result_builder
       rd_length   <= issue_length;
       rd_dtype    <= issue_dtype;
       rd_last_row <= issue_last_row;
+      rd_odd      <= issue_odd;
       if (issue_final) begin
         rd_active <= 1'b0;
       end
     end
   end
 
-  assign rd_valid = rd_active;
-  assign rd_addr  = '{slot: rd_slot, row: rd_row};
+  // The high row of an odd packet's last double row belongs to no element
+  assign rd_valid    = rd_active;
+  assign rd_addr     = '{slot: rd_slot, row: rd_row};
+  assign rd_low_only = issue_final && issue_odd;
 
   always_comb begin
     issue_tag            = '0;
@@ -348,6 +366,7 @@ module sbr_result_builder
     issue_tag.row        = rd_row;
     issue_tag.first      = (rd_row == '0);
     issue_tag.last       = issue_final;
+    issue_tag.low_only   = issue_final && issue_odd;
     issue_tag.row_bytes  = issue_final ? issue_last_bytes : RowBytesW'(KeepW);
     issue_tag.dtype      = issue_dtype;
     issue_tag.slot       = rd_slot;
@@ -429,12 +448,14 @@ module sbr_result_builder
   // Narrow and pack
   // ==========================================================================
 
+  localparam int HalfBeatW = DataW / 2;
+
   logic [ KeepW-1:0] row_keep;
   logic              half_width;
   logic              byte_width;
-  logic [WORD_W-1:0] narrowed   [Lanes];
-  logic [ DataW-1:0] packed_row;
-  logic [ DataW-1:0] row_beat;
+  logic [WORD_W-1:0] narrowed   [DpLanes];
+  logic [ DataW-1:0] packed_row [Streams];
+  logic [ DataW-1:0] row_beat   [Streams];
 
   assign half_width = is_half(chk_tag.dtype);
   assign byte_width = is_fp8(chk_tag.dtype);
@@ -445,7 +466,7 @@ module sbr_result_builder
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+  for (genvar lane = 0; lane < DpLanes; lane++) begin : g_lane
     sbr_narrow u_narrow (
         .dtype    (chk_tag.dtype),
         .value_in (rd_data[lane*WORD_W+:WORD_W]),
@@ -454,19 +475,49 @@ module sbr_result_builder
 
   end
 
+  // Each stream row of a double row packs as a row of its own
   always_comb begin
-    packed_row = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (byte_width) begin
-        packed_row[lane*ByteW+:ByteW] = narrowed[lane][ByteW-1:0];
-      end else if (half_width) begin
-        packed_row[lane*HalfW+:HalfW] = narrowed[lane][HalfW-1:0];
-      end else if (lane < Lanes / 2) begin
-        packed_row[lane*WORD_W+:WORD_W] = narrowed[lane];
+    for (int half = 0; half < Streams; half++) begin
+      packed_row[half] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (byte_width) begin
+          packed_row[half][lane*ByteW+:ByteW] = narrowed[half*Lanes+lane][ByteW-1:0];
+        end else if (half_width) begin
+          packed_row[half][lane*HalfW+:HalfW] = narrowed[half*Lanes+lane][HalfW-1:0];
+        end else if (lane < Lanes / 2) begin
+          packed_row[half][lane*WORD_W+:WORD_W] = narrowed[half*Lanes+lane];
+        end
       end
     end
-    for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
-      row_beat[byte_index*8+:8] = row_keep[byte_index] ? packed_row[byte_index*8+:8] : 8'h00;
+  end
+
+  if (Streams == 1) begin : g_one_row
+    always_comb begin
+      for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
+        row_beat[0][byte_index*8+:8] = row_keep[byte_index] ?
+            packed_row[0][byte_index*8+:8] : 8'h00;
+      end
+    end
+  end else begin : g_double_row
+    // An FP8 double row is one beat, its low row in the low half
+    logic [DataW-1:0] low_beat;
+    logic [KeepW-1:0] low_beat_keep;
+    logic [KeepW-1:0] low_keep;
+
+    // Only the last stream row of a packet is cut short
+    assign low_keep = chk_tag.low_only ? row_keep : '1;
+
+    assign low_beat = byte_width ? {packed_row[1][HalfBeatW-1:0], packed_row[0][HalfBeatW-1:0]} :
+        packed_row[0];
+    assign low_beat_keep = byte_width ? row_keep : low_keep;
+
+    always_comb begin
+      for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
+        row_beat[0][byte_index*8+:8] = low_beat_keep[byte_index] ?
+            low_beat[byte_index*8+:8] : 8'h00;
+        row_beat[1][byte_index*8+:8] = row_keep[byte_index] ?
+            packed_row[1][byte_index*8+:8] : 8'h00;
+      end
     end
   end
 
@@ -474,6 +525,9 @@ module sbr_result_builder
   // Row check
   // ==========================================================================
 
+  logic      [   DpLanes-1:0] used_lanes;
+  logic      [   DpLanes-1:0] used_sbe;
+  logic      [   DpLanes-1:0] used_ded;
   logic                       ded_hit;
   logic                       acc_ded;
   logic      [WordCountW-1:0] acc_corrected;
@@ -487,11 +541,20 @@ module sbr_result_builder
   pkt_meta_t                  chk_meta;
   pkt_meta_t                  buf_meta          [Buffers];
 
-  // Every word read is counted and spoils the packet, as in the accumulator
-  assign ded_hit = |rd_ded;
+  // Every word read is counted and spoils the packet, as in the accumulator.
+  // The unused high row of an odd packet counts nothing.
+  if (Streams == 1) begin : g_all_lanes
+    assign used_lanes = '1;
+  end else begin : g_low_lanes
+    assign used_lanes = {{Lanes{!chk_tag.low_only}}, {Lanes{1'b1}}};
+  end
+
+  assign used_sbe = rd_sbe & used_lanes;
+  assign used_ded = rd_ded & used_lanes;
+  assign ded_hit = |used_ded;
   assign run_ded = ded_hit || (!chk_tag.first && acc_ded);
-  assign run_corrected = count_words(rd_sbe) + (chk_tag.first ? '0 : acc_corrected);
-  assign run_uncorrectable = count_words(rd_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
+  assign run_corrected = count_words(used_sbe) + (chk_tag.first ? '0 : acc_corrected);
+  assign run_uncorrectable = count_words(used_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,9 +586,9 @@ module sbr_result_builder
   // ==========================================================================
 
   // FP8 rows pair into beats, and every other row is a beat of its own
-  logic               beat_valid;
-  logic [RowBits-1:0] beat_index;
-  logic [  DataW-1:0] beat_data;
+  logic [ Streams-1:0] row_beat_valid;
+  logic [BankBits-1:0] row_beat_index[Streams];
+  logic [   DataW-1:0] row_beat_data [Streams];
 
   sbr_result_pack #(
       .CFG(CFG)
@@ -535,9 +598,11 @@ module sbr_result_builder
       .start_length    (go_meta.length),
       .start_dtype     (go_meta.dtype),
       .start_last_row  (start_last_row),
+      .start_low_only  (start_low_only),
       .meta_length     (stored_meta.length),
       .meta_dtype      (stored_meta.dtype),
       .meta_last_row   (meta_last_row),
+      .meta_low_only   (meta_low_only),
       .meta_one_row    (meta_one_row),
       .issue_length    (issue_length),
       .issue_dtype     (issue_dtype),
@@ -545,12 +610,13 @@ module sbr_result_builder
       .row_valid       (chk_valid),
       .row_index       (chk_tag.row),
       .row_last        (chk_tag.last),
+      .row_low_only    (chk_tag.low_only),
       .row_dtype       (chk_tag.dtype),
       .row_length      (chk_meta.length),
       .row_data        (row_beat),
-      .beat_valid      (beat_valid),
-      .beat_index      (beat_index),
-      .beat_data       (beat_data)
+      .beat_valid      (row_beat_valid),
+      .beat_index      (row_beat_index),
+      .beat_data       (row_beat_data)
   );
 
   // ==========================================================================
@@ -583,9 +649,9 @@ module sbr_result_builder
         .meta_valid      (meta_arrives && (rd_buf == BufW'(b))),
         .meta_gen        (stored_gen),
         .meta            (stored_meta),
-        .wr_valid        (beat_valid && (chk_tag.buf_index == BufW'(b))),
-        .wr_row          (beat_index),
-        .wr_data         (beat_data),
+        .wr_valid        (row_beat_valid & {Streams{chk_tag.buf_index == BufW'(b)}}),
+        .wr_row          (row_beat_index),
+        .wr_data         (row_beat_data),
         .finish          (finish && (chk_tag.buf_index == BufW'(b))),
         .finish_ok       (finish_ok),
         .free            (buf_free[b]),
@@ -602,16 +668,22 @@ module sbr_result_builder
   end
 
   // ==========================================================================
-  // Packet order
+  // Packet order and stream binding
   // ==========================================================================
 
   // Reads finish in the order they started, which is the order egress
-  // granted them. A failed read keeps its place and is passed over as a skip.
+  // granted them. A failed read keeps its place and is passed over as a
+  // drop. The head leaves the order when a free stream pulls its first
+  // beat, and that stream then reads its bound buffer to the last beat.
   logic [       BufW-1:0] out_head;
   logic                   out_empty;
   logic                   out_full;
   logic [OrderCountW-1:0] out_count;
-  logic                   out_accept;
+  logic [    Streams-1:0] bind_now;
+  logic [       BufW-1:0] bound     [Streams];
+  logic [       BufW-1:0] source    [Streams];
+
+  assign bind_now = beat_pull & ~stream_busy;
 
   sbr_fifo #(
       .WIDTH(BufW),
@@ -622,24 +694,39 @@ module sbr_result_builder
       .push (finish),
       .wdata(chk_tag.buf_index),
       .full (out_full),
-      .pop  (out_accept && (out_last || out_skip)),
+      .pop  (pkt_drop || (bind_now != '0)),
       .rdata(out_head),
       .empty(out_empty),
       .count(out_count)
   );
 
-  assign out_valid  = !out_empty;
-  assign out_skip   = buf_skip[out_head];
-  assign out_data   = buf_data[out_head];
-  assign out_keep   = buf_keep[out_head];
-  assign out_last   = buf_last[out_head];
-  assign out_user   = buf_user[out_head];
-  assign out_tag    = buf_tag[out_head];
-  assign out_accept = out_valid && out_ready;
+  assign pkt_valid = !out_empty;
+  assign pkt_skip  = buf_skip[out_head];
+  assign pkt_tag   = buf_tag[out_head];
+
+  for (genvar s = 0; s < Streams; s++) begin : g_bind
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bound[s] <= '0;
+      end else if (bind_now[s]) begin
+        bound[s] <= out_head;
+      end
+    end
+
+    assign source[s]    = stream_busy[s] ? bound[s] : out_head;
+    assign beat_data[s] = buf_data[source[s]];
+    assign beat_keep[s] = buf_keep[source[s]];
+    assign beat_last[s] = buf_last[source[s]];
+    assign beat_user[s] = buf_user[source[s]];
+    assign beat_tag[s]  = buf_tag[source[s]];
+  end
 
   always_comb begin
     for (int b = 0; b < Buffers; b++) begin
-      buf_accept[b] = out_accept && (out_head == BufW'(b));
+      buf_accept[b] = pkt_drop && (out_head == BufW'(b));
+      for (int s = 0; s < Streams; s++) begin
+        buf_accept[b] |= beat_pull[s] && (source[s] == BufW'(b));
+      end
     end
   end
 
@@ -683,26 +770,27 @@ module sbr_result_builder
 `ifndef SYNTHESIS
   logic        [ROW_W-1:0] next_check_row;
   int unsigned             ready_count;
+  int unsigned             filling_count;
+  int unsigned             busy_count;
 
-  assign ready_count = $countones(buf_ready);
+  assign ready_count   = $countones(buf_ready);
+  assign filling_count = Buffers - $countones(buf_free) - ready_count;
+  assign busy_count    = $countones(stream_busy);
 
-  // Everything the stream must hold while it waits
+  // Everything the head must hold while it waits
   typedef struct packed {
-    logic [DataW-1:0] data;
-    logic [KeepW-1:0] keep;
-    logic             last;
-    logic             skip;
-    tuser_out_t       user;
-    beat_tag_t        tag;
-  } stream_beat_t;
+    logic            skip;
+    beat_tag_t       tag;
+    logic [BufW-1:0] head;
+  } head_t;
 
-  stream_beat_t out_beat;
-  logic         out_wait;
-  logic         row_follows;
-  buf_addr_t    row_next;
+  head_t     head_beat;
+  logic      head_wait;
+  logic      row_follows;
+  buf_addr_t row_next;
 
-  assign out_wait = out_valid && !out_ready;
-  assign out_beat = '{out_data, out_keep, out_last, out_skip, out_user, out_tag};
+  assign head_wait = pkt_valid && !pkt_drop && (bind_now == '0);
+  assign head_beat = '{pkt_skip, pkt_tag, out_head};
 
   always_ff @(posedge clk) begin
     if (chk_valid) begin
@@ -737,7 +825,7 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n) meta_arrives |-> rd_row == '0);
 
   a_read_row_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < Rows);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < DpRows);
 
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> buf_free[free_index]);
@@ -749,8 +837,51 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_valid |-> (chk_tag.first ? (chk_tag.row == '0) : (chk_tag.row == next_check_row)));
 
+  // Pool occupancy: a buffer fills for exactly one open read, and a ready
+  // buffer is either presented in order or bound to one busy stream
+  a_filling_open :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count == 32'(checks_open));
+
   a_ready_buffers_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count));
+  assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count) + busy_count);
+
+  a_low_only_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_low_only |-> rd_valid && issue_final);
+
+  a_low_only_streams :
+  assert property (@(posedge clk) disable iff (!rst_n) (Streams == 1) |-> !rd_low_only);
+
+  // Each packet leaves on exactly one stream, once
+  a_one_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_now));
+
+  a_bind_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bind_now != '0) |-> pkt_valid && !pkt_skip && !pkt_drop);
+
+  a_drop_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_drop |-> pkt_valid && pkt_skip);
+
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait |=> pkt_valid && $stable(
+      head_beat
+  ));
+
+  for (genvar s = 0; s < Streams; s++) begin : g_stream_checks
+    a_bound_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_busy[s] |-> buf_ready[bound[s]] && !buf_skip[bound[s]]);
+
+    a_bound_not_presented :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_busy[s] && pkt_valid |-> bound[s] != out_head);
+
+    for (genvar t = s + 1; t < Streams; t++) begin : g_other
+      a_bound_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stream_busy[s] && stream_busy[t] |-> bound[s] != bound[t]);
+    end
+  end
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
@@ -771,13 +902,6 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n)
       finish && chk_tag.new_result |-> chk_tag.identity && !chk_tag.resend && chk_identity_ok &&
       !chk_blocked);
-
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_wait |=> $stable(out_beat));
-
-  a_out_unbroken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !(out_ready && (out_last || out_skip)) |=> out_valid);
 
 `endif
 

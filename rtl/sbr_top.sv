@@ -18,13 +18,13 @@ module sbr_top
     input  logic                         s_axis_tlast,
     input  logic [       TUSER_IN_W-1:0] s_axis_tuser,
 
-    // Egress stream
-    output logic [  CFG.STREAM_BITS-1:0] m_axis_tdata,
-    output logic [CFG.STREAM_BITS/8-1:0] m_axis_tkeep,
-    output logic                         m_axis_tvalid,
-    input  logic                         m_axis_tready,
-    output logic                         m_axis_tlast,
-    output logic [      TUSER_OUT_W-1:0] m_axis_tuser,
+    // Egress streams
+    output logic [CFG.STREAMS-1:0][  CFG.STREAM_BITS-1:0] m_axis_tdata,
+    output logic [CFG.STREAMS-1:0][CFG.STREAM_BITS/8-1:0] m_axis_tkeep,
+    output logic [CFG.STREAMS-1:0]                        m_axis_tvalid,
+    input  logic [CFG.STREAMS-1:0]                        m_axis_tready,
+    output logic [CFG.STREAMS-1:0]                        m_axis_tlast,
+    output logic [CFG.STREAMS-1:0][      TUSER_OUT_W-1:0] m_axis_tuser,
 
     // Control port
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -58,6 +58,11 @@ module sbr_top
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int SumW = Lanes * WORD_W;
+  localparam int EvtSources = evt_sources(CFG);
+
+  // Egress beats of every stream
+  typedef logic [CFG.STREAMS-1:0][DataW-1:0] stream_data_t;
+  typedef logic [CFG.STREAMS-1:0][KeepW-1:0] stream_keep_t;
 
   // ==========================================================================
   // Reset and initialization
@@ -209,6 +214,7 @@ module sbr_top
   logic         [      Lanes-1:0] rmw_wr_poison;
   logic                           res_rd_valid;
   buf_addr_t                      res_rd_addr;
+  logic                           res_rd_low_only;
   logic         [       SumW-1:0] res_rd_data;
   logic         [      Lanes-1:0] res_rd_sbe;
   logic         [      Lanes-1:0] res_rd_ded;
@@ -233,12 +239,17 @@ module sbr_top
   logic                           read_start;
   logic                           pkt_valid;
   logic                           pkt_skip;
-  logic                           pkt_ready;
-  logic         [      DataW-1:0] pkt_data;
-  logic         [      KeepW-1:0] pkt_keep;
-  logic                           pkt_last;
-  tuser_out_t                     pkt_user;
   beat_tag_t                      pkt_tag;
+  logic                           pkt_drop;
+  logic         [CFG.STREAMS-1:0] stream_busy;
+  logic         [CFG.STREAMS-1:0] beat_pull;
+  stream_data_t                   beat_data;
+  stream_keep_t                   beat_keep;
+  logic         [CFG.STREAMS-1:0] beat_last;
+  tuser_out_t                     beat_user               [CFG.STREAMS];
+  beat_tag_t                      beat_tag                [CFG.STREAMS];
+  logic         [CFG.STREAMS-1:0] egress_evt_valid;
+  cnt_evt_t                       egress_evt              [CFG.STREAMS];
   logic                           notify_credit;
 
   // Registers and command engine
@@ -255,8 +266,8 @@ module sbr_top
   logic                           compl_pushed;
 
   // Counters and events
-  logic         [EVT_SOURCES-1:0] evt_valid;
-  cnt_evt_t                       evt                     [EVT_SOURCES];
+  logic         [ EvtSources-1:0] evt_valid;
+  cnt_evt_t                       evt                     [ EvtSources];
   logic                           cnt_rd_valid;
   cnt_rd_req_t                    cnt_rd_req;
   logic                           cnt_rd_rsp_valid;
@@ -278,6 +289,13 @@ module sbr_top
   localparam int EvBuilder = 3;
   localparam int EvReliability = 4;
   localparam int EvEgress = 5;
+  localparam int EvIngress1 = EvtSources - 2;
+  localparam int EvEgress1 = EvtSources - 1;
+
+  // Sources of stream 1 follow every source of stream 0
+  if ((CFG.STREAMS > 1) && (EvIngress1 <= EvEgress)) begin : g_bad_sources
+    $error("stream 1 event sources overlap stream 0");
+  end
 
   // Per-group counters restart on create
   assign cnt_clear_valid = cmd_rsp_valid && !cmd_rsp.is_walk && (cmd_rsp.cmd == CO_CREATE) &&
@@ -670,6 +688,7 @@ module sbr_top
       .copy_done      (copy_done),
       .rd_valid       (res_rd_valid),
       .rd_addr        (res_rd_addr),
+      .rd_low_only    (res_rd_low_only),
       .rd_data        (res_rd_data),
       .rd_sbe         (res_rd_sbe),
       .rd_ded         (res_rd_ded),
@@ -678,14 +697,17 @@ module sbr_top
       .grant_result   (grant_result),
       .grant_copy     (grant_copy),
       .read_start     (read_start),
-      .out_valid      (pkt_valid),
-      .out_skip       (pkt_skip),
-      .out_ready      (pkt_ready),
-      .out_data       (pkt_data),
-      .out_keep       (pkt_keep),
-      .out_last       (pkt_last),
-      .out_user       (pkt_user),
-      .out_tag        (pkt_tag),
+      .pkt_valid      (pkt_valid),
+      .pkt_skip       (pkt_skip),
+      .pkt_tag        (pkt_tag),
+      .pkt_drop       (pkt_drop),
+      .stream_busy    (stream_busy),
+      .beat_pull      (beat_pull),
+      .beat_data      (beat_data),
+      .beat_keep      (beat_keep),
+      .beat_last      (beat_last),
+      .beat_user      (beat_user),
+      .beat_tag       (beat_tag),
       .poison_valid   (bld_poison_valid),
       .poison_ready   (bld_poison_ready),
       .poison_ref     (bld_poison_ref),
@@ -717,12 +739,15 @@ module sbr_top
       .read_start   (read_start),
       .pkt_valid    (pkt_valid),
       .pkt_skip     (pkt_skip),
-      .pkt_ready    (pkt_ready),
-      .pkt_data     (pkt_data),
-      .pkt_keep     (pkt_keep),
-      .pkt_last     (pkt_last),
-      .pkt_user     (pkt_user),
       .pkt_tag      (pkt_tag),
+      .pkt_drop     (pkt_drop),
+      .stream_busy  (stream_busy),
+      .beat_pull    (beat_pull),
+      .beat_data    (beat_data),
+      .beat_keep    (beat_keep),
+      .beat_last    (beat_last),
+      .beat_user    (beat_user),
+      .beat_tag     (beat_tag),
       .notify_valid (notify_valid),
       .notify_ready (notify_ready),
       .notify       (notify),
@@ -736,9 +761,18 @@ module sbr_top
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
-      .evt_valid    (evt_valid[EvEgress]),
-      .evt          (evt[EvEgress])
+      .evt_valid    (egress_evt_valid),
+      .evt          (egress_evt)
   );
+
+  // Egress counter events, stream 1 on the last source
+  assign evt_valid[EvEgress] = egress_evt_valid[0];
+  assign evt[EvEgress]       = egress_evt[0];
+
+  if (CFG.STREAMS > 1) begin : g_egress1_evt
+    assign evt_valid[EvEgress1] = egress_evt_valid[1];
+    assign evt[EvEgress1]       = egress_evt[1];
+  end
 
   // ==========================================================================
   // Counters, events and registers
@@ -856,17 +890,23 @@ module sbr_top
   assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !s_axis_tready);
 
   a_no_egress_before_init :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> m_axis_tvalid == '0);
 
   a_init_stays_done :
   assert property (@(posedge clk) disable iff (!rst_sync_n) init_done |=> init_done);
 
-  a_egress_stable :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid &&
-      $stable(
-      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser}
-  ));
+  for (genvar s = 0; s < CFG.STREAMS; s++) begin : g_egress_checks
+    a_egress_stable :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        m_axis_tvalid[s] && !m_axis_tready[s] |=> m_axis_tvalid[s] &&
+        $stable(
+        {m_axis_tdata[s], m_axis_tkeep[s], m_axis_tlast[s], m_axis_tuser[s]}
+    ));
+  end
+
+  // The buffer reports no error on the unused high row of a low-only read
+  a_low_only_read :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) res_rd_low_only |-> res_rd_valid);
 
   a_free_slots_range :
   assert property (@(posedge clk) disable iff (!rst_sync_n) init_done |->
