@@ -42,6 +42,7 @@ rtl/sbr_accum.sv
 rtl/sbr_agg_buffer.sv
 rtl/sbr_result_pick.sv
 rtl/sbr_packet_buffer.sv
+rtl/sbr_result_pool.sv
 rtl/sbr_result_errors.sv
 rtl/sbr_result_pack.sv
 rtl/sbr_result_start.sv

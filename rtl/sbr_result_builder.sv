@@ -98,7 +98,6 @@ module sbr_result_builder
   localparam int RowBytesW = BeatShift + 1;
   localparam int Buffers = packet_buffers(CFG);
   localparam int BufW = $clog2(Buffers);
-  localparam int OrderCountW = $clog2(Buffers + 1);
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
   localparam int OpenW = 2;
 
@@ -182,17 +181,8 @@ module sbr_result_builder
   // Read start
   // ==========================================================================
 
-  logic [Buffers-1:0] buf_free;
-  logic [   BufW-1:0] free_index;
-
-  always_comb begin
-    free_index = '0;
-    for (int b = Buffers - 1; b >= 0; b--) begin
-      if (buf_free[b]) begin
-        free_index = BufW'(b);
-      end
-    end
-  end
+  logic                    buf_free_any;
+  logic      [   BufW-1:0] free_index;
 
   logic                    rd_active;
   logic      [  ROW_W-1:0] rd_row;
@@ -224,7 +214,7 @@ module sbr_result_builder
   pkt_meta_t               go_meta;
 
   // Egress grants at most one class, so the read order is the packet order
-  assign start_room = (buf_free != '0) && room;
+  assign start_room = buf_free_any && room;
   assign port_free  = !rd_active || issue_final;
 
   sbr_result_start #(
@@ -539,7 +529,6 @@ module sbr_result_builder
   logic                       finish_live;
   logic                       finish_ok;
   pkt_meta_t                  chk_meta;
-  pkt_meta_t                  buf_meta          [Buffers];
 
   // Every word read is counted and spoils the packet, as in the accumulator.
   // The unused high row of an odd packet counts nothing.
@@ -571,7 +560,6 @@ module sbr_result_builder
   assign finish      = chk_valid && chk_tag.last;
   assign finish_live = chk_gen_match && chk_identity_ok && !chk_blocked;
   assign finish_ok   = finish_live && !run_ded;
-  assign chk_meta    = buf_meta[chk_tag.buf_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -623,112 +611,46 @@ module sbr_result_builder
   // Packet buffers
   // ==========================================================================
 
-  logic       [Buffers-1:0] buf_ready;
-  logic       [Buffers-1:0] buf_accept;
-  logic       [  DataW-1:0] buf_data   [Buffers];
-  logic       [  KeepW-1:0] buf_keep   [Buffers];
-  logic       [Buffers-1:0] buf_last;
-  logic       [Buffers-1:0] buf_skip;
-  tuser_out_t               buf_user   [Buffers];
-  beat_tag_t                buf_tag    [Buffers];
-
-  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
-    sbr_packet_buffer #(
-        .CFG        (CFG),
-        .pkt_meta_t (pkt_meta_t),
-        .tuser_out_t(tuser_out_t),
-        .beat_tag_t (beat_tag_t)
-    ) u_buffer (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .claim           (go && (free_index == BufW'(b))),
-        .claim_slot      (go_slot),
-        .claim_new_result(go_new),
-        .claim_gen       (go_gen),
-        .claim_meta      (go_meta),
-        .meta_valid      (meta_arrives && (rd_buf == BufW'(b))),
-        .meta_gen        (stored_gen),
-        .meta            (stored_meta),
-        .wr_valid        (row_beat_valid & {Streams{chk_tag.buf_index == BufW'(b)}}),
-        .wr_row          (row_beat_index),
-        .wr_data         (row_beat_data),
-        .finish          (finish && (chk_tag.buf_index == BufW'(b))),
-        .finish_ok       (finish_ok),
-        .free            (buf_free[b]),
-        .ready           (buf_ready[b]),
-        .held_meta       (buf_meta[b]),
-        .beat_data       (buf_data[b]),
-        .beat_keep       (buf_keep[b]),
-        .beat_last       (buf_last[b]),
-        .beat_skip       (buf_skip[b]),
-        .beat_user       (buf_user[b]),
-        .beat_tag        (buf_tag[b]),
-        .beat_accept     (buf_accept[b])
-    );
-  end
-
-  // ==========================================================================
-  // Packet order and stream binding
-  // ==========================================================================
-
-  // Reads finish in the order they started, which is the order egress
-  // granted them. A failed read keeps its place and is passed over as a
-  // drop. The head leaves the order when a free stream pulls its first
-  // beat, and that stream then reads its bound buffer to the last beat.
-  logic [       BufW-1:0] out_head;
-  logic                   out_empty;
-  logic                   out_full;
-  logic [OrderCountW-1:0] out_count;
-  logic [    Streams-1:0] bind_now;
-  logic [       BufW-1:0] bound     [Streams];
-  logic [       BufW-1:0] source    [Streams];
-
-  assign bind_now = beat_pull & ~stream_busy;
-
-  sbr_fifo #(
-      .WIDTH(BufW),
-      .DEPTH(Buffers)
-  ) u_order (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (finish),
-      .wdata(chk_tag.buf_index),
-      .full (out_full),
-      .pop  (pkt_drop || (bind_now != '0)),
-      .rdata(out_head),
-      .empty(out_empty),
-      .count(out_count)
+  sbr_result_pool #(
+      .CFG        (CFG),
+      .pkt_meta_t (pkt_meta_t),
+      .tuser_out_t(tuser_out_t),
+      .beat_tag_t (beat_tag_t),
+      .OpenW      (OpenW)
+  ) u_pool (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_any        (buf_free_any),
+      .free_index      (free_index),
+      .claim           (go),
+      .claim_slot      (go_slot),
+      .claim_new_result(go_new),
+      .claim_gen       (go_gen),
+      .claim_meta      (go_meta),
+      .meta_valid      (meta_arrives),
+      .meta_buf        (rd_buf),
+      .meta_gen        (stored_gen),
+      .meta            (stored_meta),
+      .fill_buf        (chk_tag.buf_index),
+      .wr_valid        (row_beat_valid),
+      .wr_row          (row_beat_index),
+      .wr_data         (row_beat_data),
+      .finish          (finish),
+      .finish_ok       (finish_ok),
+      .fill_meta       (chk_meta),
+      .reads_open      (checks_open),
+      .pkt_valid       (pkt_valid),
+      .pkt_skip        (pkt_skip),
+      .pkt_tag         (pkt_tag),
+      .pkt_drop        (pkt_drop),
+      .stream_busy     (stream_busy),
+      .beat_pull       (beat_pull),
+      .beat_data       (beat_data),
+      .beat_keep       (beat_keep),
+      .beat_last       (beat_last),
+      .beat_user       (beat_user),
+      .beat_tag        (beat_tag)
   );
-
-  assign pkt_valid = !out_empty;
-  assign pkt_skip  = buf_skip[out_head];
-  assign pkt_tag   = buf_tag[out_head];
-
-  for (genvar s = 0; s < Streams; s++) begin : g_bind
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bound[s] <= '0;
-      end else if (bind_now[s]) begin
-        bound[s] <= out_head;
-      end
-    end
-
-    assign source[s]    = stream_busy[s] ? bound[s] : out_head;
-    assign beat_data[s] = buf_data[source[s]];
-    assign beat_keep[s] = buf_keep[source[s]];
-    assign beat_last[s] = buf_last[source[s]];
-    assign beat_user[s] = buf_user[source[s]];
-    assign beat_tag[s]  = buf_tag[source[s]];
-  end
-
-  always_comb begin
-    for (int b = 0; b < Buffers; b++) begin
-      buf_accept[b] = pkt_drop && (out_head == BufW'(b));
-      for (int s = 0; s < Streams; s++) begin
-        buf_accept[b] |= beat_pull[s] && (source[s] == BufW'(b));
-      end
-    end
-  end
 
   // ==========================================================================
   // Errors
@@ -768,29 +690,9 @@ module sbr_result_builder
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic        [ROW_W-1:0] next_check_row;
-  int unsigned             ready_count;
-  int unsigned             filling_count;
-  int unsigned             busy_count;
-
-  assign ready_count   = $countones(buf_ready);
-  assign filling_count = Buffers - $countones(buf_free) - ready_count;
-  assign busy_count    = $countones(stream_busy);
-
-  // Everything the head must hold while it waits
-  typedef struct packed {
-    logic            skip;
-    beat_tag_t       tag;
-    logic [BufW-1:0] head;
-  } head_t;
-
-  head_t     head_beat;
-  logic      head_wait;
-  logic      row_follows;
-  buf_addr_t row_next;
-
-  assign head_wait = pkt_valid && !pkt_drop && (bind_now == '0);
-  assign head_beat = '{pkt_skip, pkt_tag, out_head};
+  logic      [ROW_W-1:0] next_check_row;
+  logic                  row_follows;
+  buf_addr_t             row_next;
 
   always_ff @(posedge clk) begin
     if (chk_valid) begin
@@ -827,9 +729,6 @@ module sbr_result_builder
   a_read_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < DpRows);
 
-  a_claim_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> buf_free[free_index]);
-
   a_checks_bound :
   assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(2));
 
@@ -837,54 +736,11 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_valid |-> (chk_tag.first ? (chk_tag.row == '0) : (chk_tag.row == next_check_row)));
 
-  // Pool occupancy: a buffer fills for exactly one open read, and a ready
-  // buffer is either presented in order or bound to one busy stream
-  a_filling_open :
-  assert property (@(posedge clk) disable iff (!rst_n) filling_count == 32'(checks_open));
-
-  a_ready_buffers_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count) + busy_count);
-
   a_low_only_last_row :
   assert property (@(posedge clk) disable iff (!rst_n) rd_low_only |-> rd_valid && issue_final);
 
   a_low_only_streams :
   assert property (@(posedge clk) disable iff (!rst_n) (Streams == 1) |-> !rd_low_only);
-
-  // Each packet leaves on exactly one stream, once
-  a_one_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_now));
-
-  a_bind_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (bind_now != '0) |-> pkt_valid && !pkt_skip && !pkt_drop);
-
-  a_drop_presented :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_drop |-> pkt_valid && pkt_skip);
-
-  a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait |=> pkt_valid && $stable(
-      head_beat
-  ));
-
-  for (genvar s = 0; s < Streams; s++) begin : g_stream_checks
-    a_bound_ready :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_busy[s] |-> buf_ready[bound[s]] && !buf_skip[bound[s]]);
-
-    a_bound_not_presented :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stream_busy[s] && pkt_valid |-> bound[s] != out_head);
-
-    for (genvar t = s + 1; t < Streams; t++) begin : g_other
-      a_bound_apart :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          stream_busy[s] && stream_busy[t] |-> bound[s] != bound[t]);
-    end
-  end
-
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
 
   // Offsets of the reads
   logic [1:0] read_offset;

@@ -261,6 +261,6 @@ module sbr_builder_tb
     assign evt_slot[s]   = evt[s].slot;
   end
 
-  assign buffers_in_use = 4'(packet_buffers(CFG) - $countones(u_builder.buf_free));
+  assign buffers_in_use = 4'(packet_buffers(CFG) - $countones(u_builder.u_pool.buf_free));
 
 endmodule

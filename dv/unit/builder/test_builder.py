@@ -510,8 +510,9 @@ def test_builder():
     sim.build(
         sources=[rtl / f"{name}.sv" for name in (
             "sbr_pkg", "sbr_ram_1r1w", "sbr_fifo", "sbr_narrow", "sbr_result_pick",
-            "sbr_packet_buffer", "sbr_result_errors", "sbr_result_pack", "sbr_result_start",
-            "sbr_result_builder", "sbr_egress_stream", "sbr_egress_sched")] +
+            "sbr_packet_buffer", "sbr_result_pool", "sbr_result_errors", "sbr_result_pack",
+            "sbr_result_start", "sbr_result_builder", "sbr_egress_stream",
+            "sbr_egress_sched")] +
         [here / "sbr_builder_tb.sv"],
         hdl_toplevel="sbr_builder_tb",
         build_dir=build,
