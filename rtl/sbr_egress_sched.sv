@@ -249,9 +249,9 @@ module sbr_egress_sched
   logic       [   DataW-1:0] pull_data   [Streams];
   beat_side_t                pull_side   [Streams];
 
-  // At two streams a packet is not bound to a stream that holds a stalled
-  // beat, while the other may take it. One stream keeps pulling into its
-  // skid, which is what sends packets back to back.
+  // At two streams the head is not bound to a stream whose beat was refused
+  // in the last cycle, so it never waits behind a held stream. One stream
+  // still pulls into its skid, which keeps packets back to back.
   logic       [ Streams-1:0] ready_seen;
   logic       [ Streams-1:0] stalled;
 

@@ -99,7 +99,7 @@ module sbr_result_builder
   localparam int Buffers = packet_buffers(CFG);
   localparam int BufW = $clog2(Buffers);
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
-  localparam int OpenW = 2;
+  localparam int OpenW = 3;
 
   localparam logic [1:0] HeldA = 2'b01;
   localparam logic [1:0] HeldB = 2'b10;
@@ -729,8 +729,10 @@ module sbr_result_builder
   a_read_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < DpRows);
 
+  // A long read whose last row issues at phase 0 is still in the return
+  // stages while one-row reads start at phases 0 and 1, so three can be open
   a_checks_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(3));
 
   a_check_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,6 +29,19 @@ module sbr_builder_tb
     input logic [     DEST_W-1:0] pend_dest,
     input logic [HDR_CHILD_W-1:0] pend_child,
 
+    // Copy requests
+    input  logic                   copy_valid,
+    output logic                   copy_ready,
+    input  logic [     SLOT_W-1:0] copy_slot,
+    input  logic [    GROUP_W-1:0] copy_group,
+    input  logic [    EPOCH_W-1:0] copy_epoch,
+    input  logic [      SEQ_W-1:0] copy_seq,
+    input  logic [            2:0] copy_dtype,
+    input  logic [      LEN_W-1:0] copy_length,
+    input  logic [     DEST_W-1:0] copy_dest,
+    input  logic [HDR_CHILD_W-1:0] copy_child,
+    output logic                   copy_done,
+
     // Notifications
     input  logic                   notify_valid,
     output logic                   notify_ready,
@@ -127,8 +140,18 @@ module sbr_builder_tb
     notify.mcast     = notify_mcast;
     notify.dest      = notify_dest;
 
-    dec              = '0;
     copy             = '0;
+    copy.slot        = copy_slot;
+    copy.meta.kind   = PK_COPY;
+    copy.meta.group  = copy_group;
+    copy.meta.epoch  = copy_epoch;
+    copy.meta.seq    = copy_seq;
+    copy.meta.dtype  = dtype_e'(copy_dtype);
+    copy.meta.length = copy_length;
+    copy.meta.dest   = copy_dest;
+    copy.meta.child  = copy_child;
+
+    dec              = '0;
   end
 
   // ==========================================================================
@@ -157,8 +180,6 @@ module sbr_builder_tb
   cnt_evt_t                            bld_evt;
   cnt_evt_t                            evt             [Streams];
   slot_ref_t                           sent_ref;
-  logic                                copy_ready;
-  logic                                copy_done;
   logic       [        1:0]            bld_offset_held;
 
   sbr_result_builder u_builder (
@@ -175,7 +196,7 @@ module sbr_builder_tb
       .dec            (dec),
       .pend_valid     (pend_valid),
       .pend           (pend),
-      .copy_valid     (1'b0),
+      .copy_valid     (copy_valid),
       .copy_ready     (copy_ready),
       .copy_in        (copy),
       .copy_done      (copy_done),

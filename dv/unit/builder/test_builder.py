@@ -4,7 +4,7 @@
 
 import random
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import cocotb
@@ -29,7 +29,7 @@ READ_LATENCY = 3
 MASK32 = 0xFFFFFFFF
 
 # Packet kinds and notification reasons of the interface specification
-KIND_UP_PARTIAL, KIND_DOWN_RESULT, KIND_NOTIFY = 0, 2, 4
+KIND_UP_PARTIAL, KIND_DOWN_RESULT, KIND_COPY, KIND_NOTIFY = 0, 2, 3, 4
 REASON_TIMEOUT, REASON_POISON, REASON_FRAMING = 1, 2, 3
 DTYPES = (arith.DT_FP32, arith.DT_BF16, arith.DT_FP16, arith.DT_INT32,
           arith.DT_FP8_E4M3, arith.DT_FP8_E5M2)
@@ -81,9 +81,10 @@ class Result:
     words: list = field(default_factory=list)
 
     def header(self):
-        return Header(opcode=0, dtype=self.dtype, result=int(self.kind == KIND_DOWN_RESULT),
-                      group=self.group, epoch=self.epoch, seq=self.seq,
-                      child=self.child).to_int()
+        return Header(opcode=0, dtype=self.dtype,
+                      result=int(self.kind in (KIND_DOWN_RESULT, KIND_COPY)),
+                      retransmit=int(self.kind == KIND_COPY), group=self.group,
+                      epoch=self.epoch, seq=self.seq, child=self.child).to_int()
 
     def beats(self):
         payload = arith.result_payload(self.dtype, self.words)
@@ -160,6 +161,10 @@ class Bench:
         self.in_flight = {}          # slot -> Result, from pend to sent op
         self.sent_owed = {}          # slot -> cycle of its last beat
         self.notices = []            # notifications waiting for notify_ready
+        self.copies = []             # copies of sent results waiting for copy_ready
+        self.copy_prob = 0.0
+        self.copies_done = 0
+        self.results_sent = {}
         self.beats = [[] for _ in range(STREAMS)]
         self.done = []               # (stream, item, cycle of the last beat)
         self.errors = []
@@ -183,7 +188,9 @@ class Bench:
                      "pend_seq", "pend_opcode", "pend_dtype", "pend_length", "pend_mcast",
                      "pend_dest", "pend_child", "notify_valid", "notify_group",
                      "notify_epoch", "notify_seq", "notify_child", "notify_status",
-                     "notify_mcast", "notify_dest", "sent_ready", "rd_data", "rd_sbe",
+                     "notify_mcast", "notify_dest", "copy_valid", "copy_slot", "copy_group",
+                     "copy_epoch", "copy_seq", "copy_dtype", "copy_length", "copy_dest",
+                     "copy_child", "sent_ready", "rd_data", "rd_sbe",
                      "rd_ded", "m_axis_tready"):
             getattr(dut, name).value = 0
         for _ in range(4):
@@ -249,6 +256,12 @@ class Bench:
         if len(self.reads) > READ_LATENCY:
             valid, slot, row, low_only = self.reads.pop(0)
             if valid:
+                result = self.in_flight.get(slot)
+                rows = stream_rows(result.dtype, result.length) if result else 0
+                want = int(rows % 2 == 1 and row == (rows - 1) // STREAMS)
+                if result is None or low_only != want:
+                    self.errors.append(f"cycle {self.cycle}: read of slot {slot} row {row} "
+                                       f"with low-only {low_only}")
                 words = self.slots[slot][row]
                 data = sum(word << (32 * lane) for lane, word in enumerate(words))
                 if low_only:
@@ -281,6 +294,18 @@ class Bench:
             dut.pend_dest.value = result.dest
             dut.pend_child.value = result.child
 
+        dut.copy_valid.value = int(bool(self.copies))
+        if self.copies:
+            copy = self.copies[0]
+            dut.copy_slot.value = copy.slot
+            dut.copy_group.value = copy.group
+            dut.copy_epoch.value = copy.epoch
+            dut.copy_seq.value = copy.seq
+            dut.copy_dtype.value = copy.dtype
+            dut.copy_length.value = copy.length
+            dut.copy_dest.value = copy.dest
+            dut.copy_child.value = copy.child
+
         dut.notify_valid.value = int(bool(self.notices))
         if self.notices:
             notice = self.notices[0]
@@ -304,6 +329,10 @@ class Bench:
         if int(dut.poison_valid.value) or int(dut.bld_notify_valid.value) or \
                 int(dut.bld_evt_valid.value):
             self.errors.append(f"cycle {self.cycle}: builder error output raised")
+        if self.copies and int(dut.copy_ready.value):
+            copy = self.copies.pop(0)
+            self.in_flight[copy.slot] = copy
+            self.expected[(copy.group, copy.seq, 0)] = copy
         if self.notices and int(dut.notify_ready.value):
             self.notices.pop(0)
             self.notices_taken += 1
@@ -345,7 +374,14 @@ class Bench:
                                    "its last beat, or twice")
             else:
                 del self.sent_owed[slot]
-                self.free_slots.append(slot)
+                result = self.results_sent.pop(slot)
+                if self.rng.random() < self.copy_prob:
+                    # a unicast copy of the held result to one child's port
+                    self.copies.append(replace(result, kind=KIND_COPY, mcast=0,
+                                               dest=self.rng.getrandbits(8),
+                                               child=self.rng.randrange(64)))
+                else:
+                    self.free_slots.append(slot)
 
     def finish(self, stream, beats):
         hdr = Header.from_int(beats[0][0] & ((1 << 128) - 1))
@@ -366,14 +402,20 @@ class Bench:
                 self.errors.append(f"packet {key}: {len(got)} beats, expected {len(want)}")
         if any(user != item.tuser() for _, _, user in beats):
             self.errors.append(f"packet {key}: tuser differs")
-        if isinstance(item, Result):
+        if isinstance(item, Result) and item.kind == KIND_COPY:
+            self.in_flight.pop(item.slot)
+            self.free_slots.append(item.slot)
+            self.copies_done += 1
+        elif isinstance(item, Result):
             self.in_flight.pop(item.slot)
             self.sent_owed[item.slot] = self.cycle
+            self.results_sent[item.slot] = item
         self.done.append((stream, item, self.cycle))
 
     async def drain(self, limit):
         for _ in range(limit):
-            if not (self.pending or self.notices or self.in_flight or self.sent_owed):
+            if not (self.pending or self.notices or self.copies or self.in_flight or
+                    self.sent_owed):
                 break
             await FallingEdge(self.dut.clk)
         await self.settle()
@@ -384,7 +426,8 @@ class Bench:
 
     def check(self, what):
         assert not self.errors, f"{what}: " + "; ".join(self.errors[:5])
-        assert not self.pending and not self.notices, f"{what}: requests left unsent"
+        assert not (self.pending or self.notices or self.copies), \
+            f"{what}: requests left unsent"
         assert not self.in_flight, f"{what}: results never sent: {sorted(self.in_flight)}"
         assert not self.sent_owed, f"{what}: sent ops missing for {sorted(self.sent_owed)}"
         assert not self.expected, f"{what}: {len(self.expected)} packets never seen"
@@ -402,11 +445,12 @@ class Bench:
 
 @cocotb.test()
 async def test_mixed_traffic(dut):
-    """Results of every type and length with notifications, both streams stalling at random."""
+    """Results of every type and length with copies and notifications, both streams stalling."""
     bench = Bench(dut, 0xB1D0)
     await bench.start()
     bench.ready_prob = [0.7, 0.6]
     bench.sent_prob = 0.5
+    bench.copy_prob = 0.3
     for index in range(240):
         bench.add_result()
         if index % 6 == 0:
@@ -417,6 +461,7 @@ async def test_mixed_traffic(dut):
     assert streams == {0, 1}, f"packets left on streams {streams} only"
     assert bench.low_only_reads > 0, "no odd packet read its last double row alone"
     assert bench.both_busy > 0, "the two streams never carried beats in one cycle"
+    assert bench.copies_done > 20, f"only {bench.copies_done} copies sent"
 
 
 @cocotb.test()
