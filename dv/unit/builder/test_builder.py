@@ -2,6 +2,7 @@
 # test_builder.py : result builder and two egress streams against a model
 # ============================================================================
 
+import os
 import random
 import sys
 from dataclasses import dataclass, field, replace
@@ -17,7 +18,7 @@ from sbr_model import arith  # noqa: E402
 from sbr_model.packet import Header  # noqa: E402
 
 SLOTS = 64
-STREAM_BITS = 1024
+STREAM_BITS = int(os.environ.get("SBR_BENCH_STREAM_BITS", "1024"))
 STREAMS = 2
 BEAT_BYTES = STREAM_BITS // 8
 LANES = STREAM_BITS // 16
@@ -475,7 +476,9 @@ async def test_full_rate(dut):
     bench.check("full rate")
     per_stream = [sum(1 for s, _, _ in bench.done if s == stream) for stream in range(STREAMS)]
     assert min(per_stream) >= 16, f"packets per stream {per_stream}"
-    assert bench.both_busy > 64 * 9 // 4, f"both streams busy in only {bench.both_busy} cycles"
+    beats = 1 + 1024 // BEAT_BYTES
+    assert bench.both_busy > 64 * beats // 4, \
+        f"both streams busy in only {bench.both_busy} cycles"
 
 
 @cocotb.test()
@@ -530,7 +533,7 @@ async def test_fp8_rows(dut):
     await bench.start()
     bench.ready_prob = [0.8, 0.8]
     for dtype in (arith.DT_FP8_E4M3, arith.DT_FP8_E5M2):
-        for rows in range(1, 9):
+        for rows in range(1, 512 // LANES + 1):
             for extra in (0, 1, LANES - 1):
                 length = min(512, (rows - 1) * LANES + 1 + extra)
                 bench.add_result(dtype=dtype, length=length)
@@ -549,29 +552,31 @@ def test_builder():
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     here = Path(__file__).resolve().parent
     root = here.parents[2]
-    build = root / "build" / "unit" / "builder"
     rtl = root / "rtl"
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=[rtl / f"{name}.sv" for name in (
-            "sbr_pkg", "sbr_ram_1r1w", "sbr_fifo", "sbr_narrow", "sbr_result_pick",
-            "sbr_packet_buffer", "sbr_result_pool", "sbr_result_errors", "sbr_result_pack",
-            "sbr_result_start", "sbr_result_builder", "sbr_egress_stream",
-            "sbr_egress_sched")] +
-        [here / "sbr_builder_tb.sv"],
-        hdl_toplevel="sbr_builder_tb",
-        build_dir=build,
-        defines={"SBR_SLOTS": SLOTS, "SBR_STREAM_BITS": STREAM_BITS, "SBR_STREAMS": STREAMS},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        timescale=("1ns", "1ps"),
-    )
-    results = sim.test(
-        test_module="test_builder",
-        hdl_toplevel="sbr_builder_tb",
-        build_dir=build,
-        test_dir=here,
-        results_xml=str(build / "results.xml"),
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+37"],
-    )
-    total, failed = cocotb_runner.get_results(results)
-    assert total == 5 and failed == 0
+    for stream_bits in (1024, 512):
+        build = root / "build" / "unit" / f"builder_{stream_bits}"
+        sim = cocotb_runner.get_runner("verilator")
+        sim.build(
+            sources=[rtl / f"{name}.sv" for name in (
+                "sbr_pkg", "sbr_ram_1r1w", "sbr_fifo", "sbr_narrow", "sbr_result_pick",
+                "sbr_packet_buffer", "sbr_result_pool", "sbr_result_errors", "sbr_result_pack",
+                "sbr_result_start", "sbr_result_builder", "sbr_egress_stream",
+                "sbr_egress_sched")] + [here / "sbr_builder_tb.sv"],
+            hdl_toplevel="sbr_builder_tb",
+            build_dir=build,
+            defines={"SBR_SLOTS": SLOTS, "SBR_STREAM_BITS": stream_bits,
+                     "SBR_STREAMS": STREAMS},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+            timescale=("1ns", "1ps"),
+        )
+        results = sim.test(
+            test_module="test_builder",
+            hdl_toplevel="sbr_builder_tb",
+            build_dir=build,
+            test_dir=here,
+            results_xml=str(build / "results.xml"),
+            extra_env={"SBR_BENCH_STREAM_BITS": str(stream_bits)},
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+37"],
+        )
+        total, failed = cocotb_runner.get_results(results)
+        assert total == 5 and failed == 0, f"{stream_bits} bits: {failed} of {total} failed"
