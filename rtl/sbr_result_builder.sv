@@ -42,11 +42,12 @@ module sbr_result_builder
     output logic                   copy_done,
 
     // Buffer read port
-    output logic                                  rd_valid,
-    output buf_addr_t                             rd_addr,
-    input  logic      [CFG.STREAM_BITS/16*32-1:0] rd_data,
-    input  logic      [   CFG.STREAM_BITS/16-1:0] rd_sbe,
-    input  logic      [   CFG.STREAM_BITS/16-1:0] rd_ded,
+    output logic                                 rd_valid,
+    output buf_addr_t                            rd_addr,
+    output logic                                 rd_low_only,
+    input  logic      [dp_lanes(CFG)*WORD_W-1:0] rd_data,
+    input  logic      [       dp_lanes(CFG)-1:0] rd_sbe,
+    input  logic      [       dp_lanes(CFG)-1:0] rd_ded,
 
     // Class grants from egress
     output logic res_backlog,
@@ -55,15 +56,18 @@ module sbr_result_builder
     input  logic grant_copy,
     output logic read_start,
 
-    // Packets in read order
-    output logic                               out_valid,
-    output logic                               out_skip,
-    input  logic                               out_ready,
-    output logic       [  CFG.STREAM_BITS-1:0] out_data,
-    output logic       [CFG.STREAM_BITS/8-1:0] out_keep,
-    output logic                               out_last,
-    output tuser_out_t                         out_user,
-    output beat_tag_t                          out_tag,
+    // Packet presented in read order, bound to a stream by its first beat
+    output logic                                                pkt_valid,
+    output logic                                                pkt_skip,
+    output beat_tag_t                                           pkt_tag,
+    input  logic                                                pkt_drop,
+    input  logic       [CFG.STREAMS-1:0]                        stream_busy,
+    input  logic       [CFG.STREAMS-1:0]                        beat_pull,
+    output logic       [CFG.STREAMS-1:0][  CFG.STREAM_BITS-1:0] beat_data,
+    output logic       [CFG.STREAMS-1:0][CFG.STREAM_BITS/8-1:0] beat_keep,
+    output logic       [CFG.STREAMS-1:0]                        beat_last,
+    output tuser_out_t                                          beat_user  [CFG.STREAMS],
+    output beat_tag_t                                           beat_tag   [CFG.STREAMS],
 
     // Errors
     output logic      poison_valid,
@@ -80,20 +84,22 @@ module sbr_result_builder
   // ==========================================================================
 
   localparam int Lanes = lanes(CFG);
+  localparam int Streams = CFG.STREAMS;
+  localparam int DpLanes = dp_lanes(CFG);
+  localparam int DpRows = dp_rows(CFG);
   localparam int Rows = rows(CFG);
   localparam int DataW = CFG.STREAM_BITS;
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int ByteW = 8;
   localparam int HalfW = 16;
   localparam int SlotBits = $clog2(CFG.SLOTS);
-  localparam int RowBits = $clog2(Rows);
+  localparam int BankBits = $clog2(DpRows);
   localparam int BeatShift = $clog2(KeepW);
   localparam int RowBytesW = BeatShift + 1;
-  localparam int Buffers = 3;
-  localparam int BufW = 2;
-  localparam int OrderCountW = $clog2(Buffers + 1);
+  localparam int Buffers = packet_buffers(CFG);
+  localparam int BufW = $clog2(Buffers);
   localparam int WordCountW = $clog2(Rows * Lanes + 1);
-  localparam int OpenW = 2;
+  localparam int OpenW = 3;
 
   localparam logic [1:0] HeldA = 2'b01;
   localparam logic [1:0] HeldB = 2'b10;
@@ -103,6 +109,7 @@ module sbr_result_builder
     logic [ROW_W-1:0]     row;
     logic                 first;
     logic                 last;
+    logic                 low_only;
     logic [RowBytesW-1:0] row_bytes;
     dtype_e               dtype;
     logic [SLOT_W-1:0]    slot;
@@ -113,12 +120,12 @@ module sbr_result_builder
   } row_tag_t;
 
   // Balanced adder tree, so the count costs about one add of delay
-  function automatic logic [WordCountW-1:0] count_words(logic [Lanes-1:0] flags);
-    logic [WordCountW-1:0] node[2*Lanes-1];
-    for (int i = 0; i < Lanes; i++) begin
-      node[Lanes-1+i] = WordCountW'(flags[i]);
+  function automatic logic [WordCountW-1:0] count_words(logic [DpLanes-1:0] flags);
+    logic [WordCountW-1:0] node[2*DpLanes-1];
+    for (int i = 0; i < DpLanes; i++) begin
+      node[DpLanes-1+i] = WordCountW'(flags[i]);
     end
-    for (int i = Lanes - 2; i >= 0; i--) begin
+    for (int i = DpLanes - 2; i >= 0; i--) begin
       node[i] = node[2*i+1] + node[2*i+2];
     end
     return node[0];
@@ -174,17 +181,8 @@ module sbr_result_builder
   // Read start
   // ==========================================================================
 
-  logic [Buffers-1:0] buf_free;
-  logic [   BufW-1:0] free_index;
-
-  always_comb begin
-    free_index = '0;
-    for (int b = Buffers - 1; b >= 0; b--) begin
-      if (buf_free[b]) begin
-        free_index = BufW'(b);
-      end
-    end
-  end
+  logic                    buf_free_any;
+  logic      [   BufW-1:0] free_index;
 
   logic                    rd_active;
   logic      [  ROW_W-1:0] rd_row;
@@ -200,6 +198,7 @@ module sbr_result_builder
   logic      [GROUP_W-1:0] rd_group;
   logic      [  SEQ_W-1:0] rd_seq;
   logic                    rd_identity;
+  logic                    rd_odd;
   logic                    issue_final;
   logic      [  OpenW-1:0] checks_open;
 
@@ -215,7 +214,7 @@ module sbr_result_builder
   pkt_meta_t               go_meta;
 
   // Egress grants at most one class, so the read order is the packet order
-  assign start_room = (buf_free != '0) && room;
+  assign start_room = buf_free_any && room;
   assign port_free  = !rd_active || issue_final;
 
   sbr_result_start #(
@@ -274,6 +273,9 @@ module sbr_result_builder
   logic     [    ROW_W-1:0] issue_last_row;
   logic     [    ROW_W-1:0] start_last_row;
   logic     [    ROW_W-1:0] meta_last_row;
+  logic                     start_low_only;
+  logic                     meta_low_only;
+  logic                     issue_odd;
   logic                     meta_one_row;
   logic     [RowBytesW-1:0] issue_last_bytes;
   logic                     identity_now;
@@ -288,6 +290,7 @@ module sbr_result_builder
   // length compare and the row count stays off the path to read_start.
   assign issue_last_row = meta_arrives ? meta_last_row : rd_last_row;
   assign issue_final = rd_active && (meta_arrives ? meta_one_row : (rd_row == rd_last_row));
+  assign issue_odd = meta_arrives ? meta_low_only : rd_odd;
 
   // A copy or re-send must name the chunk whose result the slot holds. The
   // stored identity comes out of the meta RAM with row 0.
@@ -311,10 +314,12 @@ module sbr_result_builder
       rd_group      <= '0;
       rd_seq        <= '0;
       rd_identity   <= 1'b0;
+      rd_odd        <= 1'b0;
     end else if (go) begin
       rd_active     <= 1'b1;
       rd_row        <= '0;
       rd_last_row   <= start_last_row;
+      rd_odd        <= start_low_only;
       rd_slot       <= go_slot;
       rd_buf        <= free_index;
       rd_known      <= go_known;
@@ -333,14 +338,17 @@ module sbr_result_builder
       rd_length   <= issue_length;
       rd_dtype    <= issue_dtype;
       rd_last_row <= issue_last_row;
+      rd_odd      <= issue_odd;
       if (issue_final) begin
         rd_active <= 1'b0;
       end
     end
   end
 
-  assign rd_valid = rd_active;
-  assign rd_addr  = '{slot: rd_slot, row: rd_row};
+  // The high row of an odd packet's last double row belongs to no element
+  assign rd_valid    = rd_active;
+  assign rd_addr     = '{slot: rd_slot, row: rd_row};
+  assign rd_low_only = issue_final && issue_odd;
 
   always_comb begin
     issue_tag            = '0;
@@ -348,6 +356,7 @@ module sbr_result_builder
     issue_tag.row        = rd_row;
     issue_tag.first      = (rd_row == '0);
     issue_tag.last       = issue_final;
+    issue_tag.low_only   = issue_final && issue_odd;
     issue_tag.row_bytes  = issue_final ? issue_last_bytes : RowBytesW'(KeepW);
     issue_tag.dtype      = issue_dtype;
     issue_tag.slot       = rd_slot;
@@ -429,12 +438,14 @@ module sbr_result_builder
   // Narrow and pack
   // ==========================================================================
 
+  localparam int HalfBeatW = DataW / 2;
+
   logic [ KeepW-1:0] row_keep;
   logic              half_width;
   logic              byte_width;
-  logic [WORD_W-1:0] narrowed   [Lanes];
-  logic [ DataW-1:0] packed_row;
-  logic [ DataW-1:0] row_beat;
+  logic [WORD_W-1:0] narrowed   [DpLanes];
+  logic [ DataW-1:0] packed_row [Streams];
+  logic [ DataW-1:0] row_beat   [Streams];
 
   assign half_width = is_half(chk_tag.dtype);
   assign byte_width = is_fp8(chk_tag.dtype);
@@ -445,7 +456,7 @@ module sbr_result_builder
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+  for (genvar lane = 0; lane < DpLanes; lane++) begin : g_lane
     sbr_narrow u_narrow (
         .dtype    (chk_tag.dtype),
         .value_in (rd_data[lane*WORD_W+:WORD_W]),
@@ -454,19 +465,49 @@ module sbr_result_builder
 
   end
 
+  // Each stream row of a double row packs as a row of its own
   always_comb begin
-    packed_row = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (byte_width) begin
-        packed_row[lane*ByteW+:ByteW] = narrowed[lane][ByteW-1:0];
-      end else if (half_width) begin
-        packed_row[lane*HalfW+:HalfW] = narrowed[lane][HalfW-1:0];
-      end else if (lane < Lanes / 2) begin
-        packed_row[lane*WORD_W+:WORD_W] = narrowed[lane];
+    for (int half = 0; half < Streams; half++) begin
+      packed_row[half] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (byte_width) begin
+          packed_row[half][lane*ByteW+:ByteW] = narrowed[half*Lanes+lane][ByteW-1:0];
+        end else if (half_width) begin
+          packed_row[half][lane*HalfW+:HalfW] = narrowed[half*Lanes+lane][HalfW-1:0];
+        end else if (lane < Lanes / 2) begin
+          packed_row[half][lane*WORD_W+:WORD_W] = narrowed[half*Lanes+lane];
+        end
       end
     end
-    for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
-      row_beat[byte_index*8+:8] = row_keep[byte_index] ? packed_row[byte_index*8+:8] : 8'h00;
+  end
+
+  if (Streams == 1) begin : g_one_row
+    always_comb begin
+      for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
+        row_beat[0][byte_index*8+:8] = row_keep[byte_index] ?
+            packed_row[0][byte_index*8+:8] : 8'h00;
+      end
+    end
+  end else begin : g_double_row
+    // An FP8 double row is one beat, its low row in the low half
+    logic [DataW-1:0] low_beat;
+    logic [KeepW-1:0] low_beat_keep;
+    logic [KeepW-1:0] low_keep;
+
+    // Only the last stream row of a packet is cut short
+    assign low_keep = chk_tag.low_only ? row_keep : '1;
+
+    assign low_beat = byte_width ? {packed_row[1][HalfBeatW-1:0], packed_row[0][HalfBeatW-1:0]} :
+        packed_row[0];
+    assign low_beat_keep = byte_width ? row_keep : low_keep;
+
+    always_comb begin
+      for (int byte_index = 0; byte_index < KeepW; byte_index++) begin
+        row_beat[0][byte_index*8+:8] = low_beat_keep[byte_index] ?
+            low_beat[byte_index*8+:8] : 8'h00;
+        row_beat[1][byte_index*8+:8] = row_keep[byte_index] ?
+            packed_row[1][byte_index*8+:8] : 8'h00;
+      end
     end
   end
 
@@ -474,6 +515,9 @@ module sbr_result_builder
   // Row check
   // ==========================================================================
 
+  logic      [   DpLanes-1:0] used_lanes;
+  logic      [   DpLanes-1:0] used_sbe;
+  logic      [   DpLanes-1:0] used_ded;
   logic                       ded_hit;
   logic                       acc_ded;
   logic      [WordCountW-1:0] acc_corrected;
@@ -485,13 +529,21 @@ module sbr_result_builder
   logic                       finish_live;
   logic                       finish_ok;
   pkt_meta_t                  chk_meta;
-  pkt_meta_t                  buf_meta          [Buffers];
 
-  // Every word read is counted and spoils the packet, as in the accumulator
-  assign ded_hit = |rd_ded;
+  // Every word read is counted and spoils the packet, as in the accumulator.
+  // The unused high row of an odd packet counts nothing.
+  if (Streams == 1) begin : g_all_lanes
+    assign used_lanes = '1;
+  end else begin : g_low_lanes
+    assign used_lanes = {{Lanes{!chk_tag.low_only}}, {Lanes{1'b1}}};
+  end
+
+  assign used_sbe = rd_sbe & used_lanes;
+  assign used_ded = rd_ded & used_lanes;
+  assign ded_hit = |used_ded;
   assign run_ded = ded_hit || (!chk_tag.first && acc_ded);
-  assign run_corrected = count_words(rd_sbe) + (chk_tag.first ? '0 : acc_corrected);
-  assign run_uncorrectable = count_words(rd_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
+  assign run_corrected = count_words(used_sbe) + (chk_tag.first ? '0 : acc_corrected);
+  assign run_uncorrectable = count_words(used_ded) + (chk_tag.first ? '0 : acc_uncorrectable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,7 +560,6 @@ module sbr_result_builder
   assign finish      = chk_valid && chk_tag.last;
   assign finish_live = chk_gen_match && chk_identity_ok && !chk_blocked;
   assign finish_ok   = finish_live && !run_ded;
-  assign chk_meta    = buf_meta[chk_tag.buf_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,9 +574,9 @@ module sbr_result_builder
   // ==========================================================================
 
   // FP8 rows pair into beats, and every other row is a beat of its own
-  logic               beat_valid;
-  logic [RowBits-1:0] beat_index;
-  logic [  DataW-1:0] beat_data;
+  logic [ Streams-1:0] row_beat_valid;
+  logic [BankBits-1:0] row_beat_index[Streams];
+  logic [   DataW-1:0] row_beat_data [Streams];
 
   sbr_result_pack #(
       .CFG(CFG)
@@ -535,9 +586,11 @@ module sbr_result_builder
       .start_length    (go_meta.length),
       .start_dtype     (go_meta.dtype),
       .start_last_row  (start_last_row),
+      .start_low_only  (start_low_only),
       .meta_length     (stored_meta.length),
       .meta_dtype      (stored_meta.dtype),
       .meta_last_row   (meta_last_row),
+      .meta_low_only   (meta_low_only),
       .meta_one_row    (meta_one_row),
       .issue_length    (issue_length),
       .issue_dtype     (issue_dtype),
@@ -545,103 +598,59 @@ module sbr_result_builder
       .row_valid       (chk_valid),
       .row_index       (chk_tag.row),
       .row_last        (chk_tag.last),
+      .row_low_only    (chk_tag.low_only),
       .row_dtype       (chk_tag.dtype),
       .row_length      (chk_meta.length),
       .row_data        (row_beat),
-      .beat_valid      (beat_valid),
-      .beat_index      (beat_index),
-      .beat_data       (beat_data)
+      .beat_valid      (row_beat_valid),
+      .beat_index      (row_beat_index),
+      .beat_data       (row_beat_data)
   );
 
   // ==========================================================================
   // Packet buffers
   // ==========================================================================
 
-  logic       [Buffers-1:0] buf_ready;
-  logic       [Buffers-1:0] buf_accept;
-  logic       [  DataW-1:0] buf_data   [Buffers];
-  logic       [  KeepW-1:0] buf_keep   [Buffers];
-  logic       [Buffers-1:0] buf_last;
-  logic       [Buffers-1:0] buf_skip;
-  tuser_out_t               buf_user   [Buffers];
-  beat_tag_t                buf_tag    [Buffers];
-
-  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
-    sbr_packet_buffer #(
-        .CFG        (CFG),
-        .pkt_meta_t (pkt_meta_t),
-        .tuser_out_t(tuser_out_t),
-        .beat_tag_t (beat_tag_t)
-    ) u_buffer (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .claim           (go && (free_index == BufW'(b))),
-        .claim_slot      (go_slot),
-        .claim_new_result(go_new),
-        .claim_gen       (go_gen),
-        .claim_meta      (go_meta),
-        .meta_valid      (meta_arrives && (rd_buf == BufW'(b))),
-        .meta_gen        (stored_gen),
-        .meta            (stored_meta),
-        .wr_valid        (beat_valid && (chk_tag.buf_index == BufW'(b))),
-        .wr_row          (beat_index),
-        .wr_data         (beat_data),
-        .finish          (finish && (chk_tag.buf_index == BufW'(b))),
-        .finish_ok       (finish_ok),
-        .free            (buf_free[b]),
-        .ready           (buf_ready[b]),
-        .held_meta       (buf_meta[b]),
-        .beat_data       (buf_data[b]),
-        .beat_keep       (buf_keep[b]),
-        .beat_last       (buf_last[b]),
-        .beat_skip       (buf_skip[b]),
-        .beat_user       (buf_user[b]),
-        .beat_tag        (buf_tag[b]),
-        .beat_accept     (buf_accept[b])
-    );
-  end
-
-  // ==========================================================================
-  // Packet order
-  // ==========================================================================
-
-  // Reads finish in the order they started, which is the order egress
-  // granted them. A failed read keeps its place and is passed over as a skip.
-  logic [       BufW-1:0] out_head;
-  logic                   out_empty;
-  logic                   out_full;
-  logic [OrderCountW-1:0] out_count;
-  logic                   out_accept;
-
-  sbr_fifo #(
-      .WIDTH(BufW),
-      .DEPTH(Buffers)
-  ) u_order (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (finish),
-      .wdata(chk_tag.buf_index),
-      .full (out_full),
-      .pop  (out_accept && (out_last || out_skip)),
-      .rdata(out_head),
-      .empty(out_empty),
-      .count(out_count)
+  sbr_result_pool #(
+      .CFG        (CFG),
+      .pkt_meta_t (pkt_meta_t),
+      .tuser_out_t(tuser_out_t),
+      .beat_tag_t (beat_tag_t),
+      .OpenW      (OpenW)
+  ) u_pool (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_any        (buf_free_any),
+      .free_index      (free_index),
+      .claim           (go),
+      .claim_slot      (go_slot),
+      .claim_new_result(go_new),
+      .claim_gen       (go_gen),
+      .claim_meta      (go_meta),
+      .meta_valid      (meta_arrives),
+      .meta_buf        (rd_buf),
+      .meta_gen        (stored_gen),
+      .meta            (stored_meta),
+      .fill_buf        (chk_tag.buf_index),
+      .wr_valid        (row_beat_valid),
+      .wr_row          (row_beat_index),
+      .wr_data         (row_beat_data),
+      .finish          (finish),
+      .finish_ok       (finish_ok),
+      .fill_meta       (chk_meta),
+      .reads_open      (checks_open),
+      .pkt_valid       (pkt_valid),
+      .pkt_skip        (pkt_skip),
+      .pkt_tag         (pkt_tag),
+      .pkt_drop        (pkt_drop),
+      .stream_busy     (stream_busy),
+      .beat_pull       (beat_pull),
+      .beat_data       (beat_data),
+      .beat_keep       (beat_keep),
+      .beat_last       (beat_last),
+      .beat_user       (beat_user),
+      .beat_tag        (beat_tag)
   );
-
-  assign out_valid  = !out_empty;
-  assign out_skip   = buf_skip[out_head];
-  assign out_data   = buf_data[out_head];
-  assign out_keep   = buf_keep[out_head];
-  assign out_last   = buf_last[out_head];
-  assign out_user   = buf_user[out_head];
-  assign out_tag    = buf_tag[out_head];
-  assign out_accept = out_valid && out_ready;
-
-  always_comb begin
-    for (int b = 0; b < Buffers; b++) begin
-      buf_accept[b] = out_accept && (out_head == BufW'(b));
-    end
-  end
 
   // ==========================================================================
   // Errors
@@ -681,28 +690,9 @@ module sbr_result_builder
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic        [ROW_W-1:0] next_check_row;
-  int unsigned             ready_count;
-
-  assign ready_count = $countones(buf_ready);
-
-  // Everything the stream must hold while it waits
-  typedef struct packed {
-    logic [DataW-1:0] data;
-    logic [KeepW-1:0] keep;
-    logic             last;
-    logic             skip;
-    tuser_out_t       user;
-    beat_tag_t        tag;
-  } stream_beat_t;
-
-  stream_beat_t out_beat;
-  logic         out_wait;
-  logic         row_follows;
-  buf_addr_t    row_next;
-
-  assign out_wait = out_valid && !out_ready;
-  assign out_beat = '{out_data, out_keep, out_last, out_skip, out_user, out_tag};
+  logic      [ROW_W-1:0] next_check_row;
+  logic                  row_follows;
+  buf_addr_t             row_next;
 
   always_ff @(posedge clk) begin
     if (chk_valid) begin
@@ -737,23 +727,22 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n) meta_arrives |-> rd_row == '0);
 
   a_read_row_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < Rows);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_addr.row) < DpRows);
 
-  a_claim_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> buf_free[free_index]);
-
+  // A long read whose last row issues at phase 0 is still in the return
+  // stages while one-row reads start at phases 0 and 1, so three can be open
   a_checks_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= OpenW'(3));
 
   a_check_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_valid |-> (chk_tag.first ? (chk_tag.row == '0) : (chk_tag.row == next_check_row)));
 
-  a_ready_buffers_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_count == 32'(out_count));
+  a_low_only_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_low_only |-> rd_valid && issue_final);
 
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(finish && out_full));
+  a_low_only_streams :
+  assert property (@(posedge clk) disable iff (!rst_n) (Streams == 1) |-> !rd_low_only);
 
   // Offsets of the reads
   logic [1:0] read_offset;
@@ -771,13 +760,6 @@ module sbr_result_builder
   assert property (@(posedge clk) disable iff (!rst_n)
       finish && chk_tag.new_result |-> chk_tag.identity && !chk_tag.resend && chk_identity_ok &&
       !chk_blocked);
-
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_wait |=> $stable(out_beat));
-
-  a_out_unbroken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !(out_ready && (out_last || out_skip)) |=> out_valid);
 
 `endif
 
