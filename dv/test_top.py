@@ -285,19 +285,24 @@ for path in (str(DV / "tests_top"), str(DV)):
         sys.path.insert(0, path)
 
 
+# One bus per stream around sbr_top, in every build
+TESTBENCH_TOP = DV / "tb" / "sbr_tb_top.sv"
+TOPLEVEL = "sbr_tb_top"
+
+
 def sources():
     listing = (ROOT / "rtl" / "sbr.f").read_text().split()
     files = [str(ROOT / name) for name in listing if not name.startswith("//")]
     if COVERAGE:
         files += [str(path) for path in sorted((DV / "cover").glob("*.sv"))]
-    return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files
+    return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files + [str(TESTBENCH_TOP)]
 
 
 def build(name):
     runner = get_runner("verilator")
     runner.build(
         sources=sources(),
-        hdl_toplevel="sbr_top",
+        hdl_toplevel=TOPLEVEL,
         defines=BUILDS[name],
         includes=[str(ROOT / "rtl")],
         build_args=BUILD_ARGS,
@@ -322,7 +327,7 @@ def simulate(run):
     runner = get_runner("verilator")
     try:
         runner.test(
-            hdl_toplevel="sbr_top",
+            hdl_toplevel=TOPLEVEL,
             hdl_toplevel_lang="verilog",
             test_module=run.module,
             build_dir=str(directory),

@@ -298,6 +298,8 @@ class Engine:
         self.release_at = now
         # orders taken at a Fork, by its key
         self.choices = {}
+        # stream of the packet being decided
+        self.stream = 0
 
     def _new_group(self, number):
         group = Group(number)
@@ -695,8 +697,14 @@ class Engine:
         """Payload beats declared by a packet's length."""
         return payload_beats(packet.length, self.config.beat_bytes)
 
-    def ingress(self, now, packet, end=None):
-        """One packet accepted on s_axis; now is the cycle of its header beat."""
+    def ingress(self, now, packet, end=None, stream=0):
+        """One packet accepted on s_axis; now is the cycle of its header beat.
+
+        At two streams packets are given in the order of their header beats, by cycle
+        and stream 0 first within a cycle, which is the order of their decisions.
+        """
+        self._check_stream(stream)
+        self.stream = stream
         self.advance(now)
         self.packet_end = now if end is None else end
         self.release_at = now
@@ -714,9 +722,14 @@ class Engine:
                     and self.choices.get(key) == "expiry first":
                 self._expire(slot)
 
+    def _check_stream(self, stream):
+        if not 0 <= stream < self.config.streams:
+            raise ModelError(f"stream {stream} in a {self.config.streams}-stream build")
+
     def _ingress(self, now, packet):
         h = packet.header
         self._count("packets_in")
+        self._count(("packets_in", self.stream))
         reason = self._static_check(h, packet.length)
         if reason:
             self._count_header(h, {reason}, counted=self._group_counted(h))
@@ -1330,8 +1343,13 @@ class Engine:
 
     # ------------------------------------------------------------------ egress
 
-    def egress(self, now, seen):
-        """A packet left on m_axis; now is the cycle of its last beat."""
+    def egress(self, now, seen, stream=0):
+        """A packet left on m_axis; now is the cycle of its last beat.
+
+        Any packet may leave on either egress stream, so the stream only selects the
+        counter.
+        """
+        self._check_stream(stream)
         self.advance(now)
         self.packet_end = self.release_at = self.now
         entry = self._match(seen)
@@ -1361,6 +1379,7 @@ class Engine:
         entry.matched = True
         self.expected.remove(entry)
         self._count("packets_out")
+        self._count(("packets_out", stream))
         if entry.packet.kind in NOTIFY_KINDS:
             self._notice_left()
         if entry.new_result and entry.slot is not None:

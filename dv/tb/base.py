@@ -14,7 +14,7 @@ from sbr_model import Timing, arith, regs
 from sbr_model.engine import event_queue_problems
 from sbr_model.packet import Header, Ingress
 
-from .bench import PERIOD_NS, SbrEnv, TestFailure, build_config, cycle_now
+from .bench import PERIOD_NS, SbrEnv, TestFailure, build_config, cycle_now, design
 from .traffic import Traffic
 
 ROOT = dict(is_root=1, acc_timeout=0x4000, wait_timeout=0x4000)
@@ -64,7 +64,7 @@ class SbrTest(uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
-        dut = cocotb.top
+        dut = design()
         self.dut = dut
         # Clock and reset are written at once, before the simulator's first evaluation,
         # because a clock that starts from a random 1 gives a rising edge that samples
@@ -212,8 +212,9 @@ class SbrTest(uvm_test):
         ingress = self.env.ingress
         start = cycle_now()
         while (any(p.header.group == group for p in ingress.queued)
-               or (ingress.in_progress is not None
-                   and ingress.in_progress[1].header.group == group)):
+               or any(stream.in_progress is not None
+                      and stream.in_progress[1].header.group == group
+                      for stream in ingress.streams)):
             if cycle_now() - start > limit:
                 raise TestFailure(f"g{group} still has packets on s_axis after {limit} cycles")
             await self.cycles(4)
@@ -357,6 +358,8 @@ class SbrTest(uvm_test):
                                    ("PACKETS_IN", regs.PACKETS_IN, "packets_in"),
                                    ("PACKETS_OUT", regs.PACKETS_OUT, "packets_out")):
             compare(name, await self.csr.read32(address), key)
+        if self.config.streams > 1:
+            problems += await self.check_stream_counters()
         if model.child_order_seen:
             compare("PARKS", await self.csr.read32(regs.PARKS), "parks")
             compare("REPLAYS", await self.csr.read32(regs.REPLAYS), "replays")
@@ -366,6 +369,24 @@ class SbrTest(uvm_test):
             values = await self.csr.group_counters(group)
             for name in ("packets", "drops", "retransmits", "errors"):
                 compare(f"g{group} GRP_{name.upper()}", values[name], ("group", group, name))
+        return problems
+
+    async def check_stream_counters(self):
+        """Packets in and out of each stream against the model's own count per stream."""
+        model = self.model
+        problems = []
+        for stream in range(self.config.streams):
+            for direction in ("in", "out"):
+                address = getattr(regs, f"packets_{direction}", None)
+                if address is None:
+                    problems.append(f"the register map has no packets_{direction}(stream), so "
+                                    f"the stream {stream} count cannot be checked")
+                    continue
+                value = await self.csr.read32(address(stream))
+                low, high = model.counters.bounds((f"packets_{direction}", stream))
+                if not low <= value <= high:
+                    problems.append(f"PACKETS_{direction.upper()} of stream {stream} = {value}, "
+                                    f"model {low}..{high}")
         return problems
 
     async def check_events_queue(self):

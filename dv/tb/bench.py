@@ -44,23 +44,115 @@ class TestFailure(AssertionError):
 
 
 # ----------------------------------------------------------------------------
+# Design handle
+# ----------------------------------------------------------------------------
+
+class Design:
+    """The simulation top as the tests see sbr_top.
+
+    The testbench top has one bus per stream (s0_axis_*, m1_axis_* and so on) around
+    an sbr_top instance. A stream-0 port is also found under its release name, and
+    any other name is looked up in the instance, so probes of the design's internals
+    work unchanged. A bare sbr_top (the gate-level netlist) is used as it is.
+    """
+
+    def __init__(self, top):
+        self._top = top
+        self._inner = top.u_top if has_signal(top, "s0_axis_tdata") else None
+
+    def __getattr__(self, name):
+        top = self._top
+        if self._inner is None:
+            return getattr(top, name)
+        if name.startswith(("s_axis_", "m_axis_")):
+            return getattr(top, f"{name[0]}0{name[1:]}")
+        if has_signal(top, name):
+            return getattr(top, name)
+        return getattr(self._inner, name)
+
+
+def has_signal(handle, name):
+    try:
+        getattr(handle, name)
+    except AttributeError:
+        return False
+    return True
+
+
+def design():
+    return Design(cocotb.top)
+
+
+def stream_prefix(top, side, stream, streams):
+    """Bus prefix of one stream: s0_axis and so on, or s_axis on a bare sbr_top."""
+    if has_signal(top, f"{side}{stream}_axis_tdata"):
+        return f"{side}{stream}_axis"
+    if streams == 1:
+        return f"{side}_axis"
+    raise TestFailure(f"the top has no {side}{stream}_axis bus for a {streams}-stream build")
+
+
+class Together:
+    """Sources or sinks of every stream, paused and cleared as one."""
+
+    def __init__(self, items):
+        self.items = items
+
+    @property
+    def pause(self):
+        return any(item.pause for item in self.items)
+
+    @pause.setter
+    def pause(self, value):
+        for item in self.items:
+            item.pause = value
+
+    def clear(self):
+        for item in self.items:
+            item.clear()
+
+    def count(self):
+        return sum(item.count() for item in self.items)
+
+
+# ----------------------------------------------------------------------------
 # Ingress agent
 # ----------------------------------------------------------------------------
 
+class IngressStream:
+    """One s_axis bus: its source, the packets queued on it and the one in progress."""
+
+    def __init__(self, index, source):
+        self.index = index
+        self.source = source
+        self.queued = []
+        self.in_progress = None
+        self.accepted = 0
+        self.beats = 0
+        self.valid_cycles = 0
+        self.ready_cycles = 0
+        self.samples = [0, 0]
+
+
 class IngressAgent(uvm_component):
-    """AXI4-Stream source for s_axis and a monitor of header and last beats."""
+    """AXI4-Stream sources for every s_axis bus and a monitor of header and last beats.
+
+    A packet goes to the stream that route() names, stream 0 unless a test sets it.
+    """
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
         self.dut = cocotb.top
         self.config = ConfigDB().get(self, "", "config")
-        self.queued = []
-        self.in_progress = None
+        self.streams = []
+        self.route = lambda packet: 0
         self.accepted = 0
         self.beats = 0
         self.ready_cycles = 0
         self.valid_cycles = 0
+        # (cycle, group) and (cycle, stream) of every header beat, in the order taken
         self.headers = []
+        self.header_streams = []
         # cycles with tvalid high, and those of them with tready high, while recording
         self.recording = False
         self.samples = [0, 0]
@@ -69,91 +161,141 @@ class IngressAgent(uvm_component):
 
     def start(self):
         dut = self.dut
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
-                                      dut.rst_n, reset_active_level=False)
-        self.source.log.setLevel(logging.WARNING)
+        for index in range(self.config.streams):
+            prefix = stream_prefix(dut, "s", index, self.config.streams)
+            source = AxiStreamSource(AxiStreamBus.from_prefix(dut, prefix), dut.clk,
+                                     dut.rst_n, reset_active_level=False)
+            source.log.setLevel(logging.WARNING)
+            self.streams.append(IngressStream(index, source))
         cocotb.start_soon(self._monitor())
+
+    @property
+    def source(self):
+        return Together([stream.source for stream in self.streams])
+
+    @property
+    def queued(self):
+        return [packet for stream in self.streams for packet in stream.queued]
+
+    @property
+    def in_progress(self):
+        """The packet in progress on the lowest stream that has one, or None."""
+        for stream in self.streams:
+            if stream.in_progress is not None:
+                return stream.in_progress
+        return None
+
+    def busy(self):
+        return any(stream.queued or stream.in_progress is not None for stream in self.streams)
+
+    def _update_idle(self, waiting):
+        if waiting():
+            self.idle.clear()
+        else:
+            self.idle.set()
 
     def gaps(self, probability, seed):
         """Random tvalid gaps, each beat held back with the given probability."""
-        rng = random.Random(seed)
-        if probability <= 0:
-            self.source.set_pause_generator(None)
-            self.source.pause = False
-            return
+        for stream in self.streams:
+            source = stream.source
+            if probability <= 0:
+                source.set_pause_generator(None)
+                source.pause = False
+                continue
+            rng = random.Random(seed + 7919 * stream.index)
 
-        def pattern():
-            while True:
-                yield rng.random() < probability
-        self.source.set_pause_generator(pattern())
+            def pattern(rng=rng):
+                while True:
+                    yield rng.random() < probability
+            source.set_pause_generator(pattern())
 
-    def send(self, packet):
+    def send(self, packet, stream=None):
+        index = self.route(packet) if stream is None else stream
+        if not 0 <= index < len(self.streams):
+            raise TestFailure(f"stream {index} does not exist in a {len(self.streams)}-stream "
+                              "build")
         beat_bytes = self.config.beat_bytes
         data = b"".join(packet.beat_list(beat_bytes))
         if packet.beats is None and not packet.tail:
             data = data[:beat_bytes + packet.length]
         frame = AxiStreamFrame(data, tuser=tuser_in(packet.src_port, packet.length))
-        self.queued.append(packet)
+        target = self.streams[index]
+        target.queued.append(packet)
         self.idle.clear()
-        self.source.send_nowait(frame)
+        target.source.send_nowait(frame)
 
     def drop_pending(self):
-        """Withdraw the packets that the source has not started yet."""
-        waiting = self.source.count()
-        if waiting:
-            self.source.clear()
-            del self.queued[len(self.queued) - waiting:]
-        if not self.queued:
-            self.idle.set()
+        """Withdraw the packets that the sources have not started yet."""
+        for stream in self.streams:
+            waiting = stream.source.count()
+            if waiting:
+                stream.source.clear()
+                del stream.queued[len(stream.queued) - waiting:]
+        self._update_idle(lambda: self.queued)
 
     def flush(self):
         """Drop every queued packet, as at a reset."""
-        self.source.clear()
-        self.queued.clear()
-        self.in_progress = None
+        for stream in self.streams:
+            stream.source.clear()
+            stream.queued.clear()
+            stream.in_progress = None
         self.idle.set()
 
     async def _monitor(self):
         # Sampled at the falling edge, where every signal holds its value for the coming
-        # rising edge; a transfer seen here happens at that rising edge.
+        # rising edge; a transfer seen here happens at that rising edge. Streams are
+        # handled in index order, so a header taken on stream 0 reaches the scoreboard
+        # ahead of one taken on stream 1 in the same cycle.
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
-                self.in_progress = None
+                for stream in self.streams:
+                    stream.in_progress = None
                 continue
-            valid = dut.s_axis_tvalid.value
-            ready = dut.s_axis_tready.value
-            if not (valid.is_resolvable and int(valid)):
-                continue
-            self.valid_cycles += 1
-            accepted = ready.is_resolvable and int(ready)
-            if self.recording:
-                self.samples[0] += 1
-                self.samples[1] += 1 if accepted else 0
-            if not accepted:
-                continue
-            self.ready_cycles += 1
-            self.beats += 1
-            now = cycle_now() + 1
-            if self.in_progress is None:
-                if not self.queued:
-                    raise TestFailure("s_axis beat accepted with no packet queued")
-                packet = self.queued.pop(0)
-                header = Header.from_int(int(dut.s_axis_tdata.value) & ((1 << 128) - 1))
-                if header != packet.header:
-                    raise TestFailure(f"s_axis header beat differs from the queued packet: "
-                                      f"{header} {packet.header}")
-                self.in_progress = (now, packet)
-                self.headers.append((now, packet.header.group))
-                self.ap.write(("start", now, packet))
-            if int(dut.s_axis_tlast.value):
-                start, packet = self.in_progress
-                self.in_progress = None
-                self.accepted += 1
-                self.ap.write(("ingress", start, packet, now))
-                if not self.queued:
-                    self.idle.set()
+            for stream in self.streams:
+                self._sample(stream)
+
+    def _sample(self, stream):
+        bus = stream.source.bus
+        valid = bus.tvalid.value
+        ready = bus.tready.value
+        if not (valid.is_resolvable and int(valid)):
+            return
+        stream.valid_cycles += 1
+        self.valid_cycles += 1
+        accepted = ready.is_resolvable and int(ready)
+        if self.recording:
+            for samples in (self.samples, stream.samples):
+                samples[0] += 1
+                samples[1] += 1 if accepted else 0
+        if not accepted:
+            return
+        stream.ready_cycles += 1
+        stream.beats += 1
+        self.ready_cycles += 1
+        self.beats += 1
+        now = cycle_now() + 1
+        if stream.in_progress is None:
+            if not stream.queued:
+                raise TestFailure(f"s_axis beat accepted on stream {stream.index} with no "
+                                  "packet queued")
+            packet = stream.queued.pop(0)
+            header = Header.from_int(int(bus.tdata.value) & ((1 << 128) - 1))
+            if header != packet.header:
+                raise TestFailure(f"s_axis header beat on stream {stream.index} differs from "
+                                  f"the queued packet: {header} {packet.header}")
+            stream.in_progress = (now, packet)
+            self.headers.append((now, packet.header.group))
+            self.header_streams.append((now, stream.index))
+            self.ap.write(("start", now, packet, stream.index))
+        if int(bus.tlast.value):
+            start, packet = stream.in_progress
+            stream.in_progress = None
+            stream.accepted += 1
+            self.accepted += 1
+            self.ap.write(("ingress", start, packet, now, stream.index))
+            self._update_idle(self.busy)
 
 
 # replay bit of decision_t, above park_valid, park_slot (SLOT_W 10) and park_gen (GEN_W 8)
@@ -164,34 +306,55 @@ class LagMonitor:
     """Pairs every header beat taken on s_axis with the next header decision.
 
     Every header must pass the static checks, so that each one is issued as an op
-    and decided, in arrival order. Decisions of child-order replays are skipped.
+    and decided, in arrival order: by cycle, and stream 0 first within a cycle.
+    Decisions of child-order replays are skipped. At two streams the stream field
+    of each decision (its most significant bit) must name the stream of its beat.
     """
 
-    def __init__(self, dut):
+    def __init__(self, dut, streams=None):
         self.dut = dut
+        top = cocotb.top
+        self.streams = build_config().streams if streams is None else streams
+        self.buses = [AxiStreamBus.from_prefix(top, stream_prefix(top, "s", index,
+                                                                   self.streams))
+                      for index in range(self.streams)]
         self.beats = []
+        self.beat_streams = []
         self.decisions = []
+        self.decision_streams = []
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         dut = self.dut
-        inside = False
+        inside = [False] * self.streams
+        stream_bit = len(dut.dec) - 1
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 continue
             # a beat seen here is taken at the next edge; a decision seen here
             # was registered at the edge before
-            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                if not inside:
-                    self.beats.append(cycle_now() + 1)
-                inside = not int(dut.s_axis_tlast.value)
-            if int(dut.dec_valid.value) and not int(dut.dec.value) >> DEC_REPLAY_BIT & 1:
-                self.decisions.append(cycle_now())
+            for index, bus in enumerate(self.buses):
+                if int(bus.tvalid.value) and int(bus.tready.value):
+                    if not inside[index]:
+                        self.beats.append(cycle_now() + 1)
+                        self.beat_streams.append(index)
+                    inside[index] = not int(bus.tlast.value)
+            if int(dut.dec_valid.value):
+                decision = int(dut.dec.value)
+                if not decision >> DEC_REPLAY_BIT & 1:
+                    self.decisions.append(cycle_now())
+                    self.decision_streams.append(decision >> stream_bit & 1)
 
     def lags(self, first, last):
         if len(self.decisions) < last:
             raise TestFailure(f"{last - len(self.decisions)} header beats never decided")
+        if self.streams > 1:
+            for k in range(first, last):
+                if self.decision_streams[k] != self.beat_streams[k]:
+                    raise TestFailure(f"header {k} taken on stream {self.beat_streams[k]} at "
+                                      f"cycle {self.beats[k]} was decided as one of stream "
+                                      f"{self.decision_streams[k]}, out of arrival order")
         return [self.decisions[k] - self.beats[k] for k in range(first, last)]
 
 
@@ -200,38 +363,56 @@ class LagMonitor:
 # ----------------------------------------------------------------------------
 
 class EgressAgent(uvm_component):
-    """AXI4-Stream sink for m_axis with random backpressure."""
+    """AXI4-Stream sinks for every m_axis bus with random backpressure.
+
+    Each stream is checked against its own AXI4-Stream rules, and every packet goes
+    to the scoreboard with the stream that carried it.
+    """
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
         self.dut = cocotb.top
         self.config = ConfigDB().get(self, "", "config")
+        self.sinks = []
         self.packets = 0
+        self.stream_packets = [0] * self.config.streams
         self.protocol_errors = []
 
     def start(self):
         dut = self.dut
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
-                                  dut.rst_n, reset_active_level=False)
-        self.sink.log.setLevel(logging.WARNING)
-        cocotb.start_soon(self._collect())
-        cocotb.start_soon(self._protocol_watch())
+        for index in range(self.config.streams):
+            prefix = stream_prefix(dut, "m", index, self.config.streams)
+            sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, prefix), dut.clk,
+                                 dut.rst_n, reset_active_level=False)
+            sink.log.setLevel(logging.WARNING)
+            self.sinks.append(sink)
+            cocotb.start_soon(self._collect(index, sink))
+            cocotb.start_soon(self._protocol_watch(index, sink.bus))
 
-    def backpressure(self, probability, seed):
-        rng = random.Random(seed)
-        if probability <= 0:
-            self.sink.set_pause_generator(None)
-            self.sink.pause = False
-            return
+    @property
+    def sink(self):
+        return Together(self.sinks)
 
-        def pattern():
-            while True:
-                yield rng.random() < probability
-        self.sink.set_pause_generator(pattern())
+    def backpressure(self, probability, seed, stream=None):
+        """tready low on each beat with the given probability, on one stream or on all."""
+        for index, sink in enumerate(self.sinks):
+            if stream is not None and index != stream:
+                continue
+            if probability <= 0:
+                sink.set_pause_generator(None)
+                sink.pause = False
+                continue
+            rng = random.Random(seed + 7919 * index)
 
-    async def _protocol_watch(self):
+            def pattern(rng=rng):
+                while True:
+                    yield rng.random() < probability
+            sink.set_pause_generator(pattern())
+
+    async def _protocol_watch(self, index, bus):
         """tvalid held inside a packet and every signal stable while stalled."""
         dut = self.dut
+        label = "m_axis" if index == 0 else f"m{index}_axis"
         in_packet = False
         stalled = None
         while True:
@@ -240,32 +421,35 @@ class EgressAgent(uvm_component):
                 in_packet = False
                 stalled = None
                 continue
-            valid = dut.m_axis_tvalid.value
+            valid = bus.tvalid.value
             if not valid.is_resolvable:
-                self.protocol_errors.append((cycle_now() + 1, "m_axis_tvalid not 0 or 1"))
+                self.protocol_errors.append((cycle_now() + 1, f"{label}_tvalid not 0 or 1"))
                 continue
             if not int(valid):
                 if in_packet:
-                    self.protocol_errors.append((cycle_now() + 1, "tvalid low inside a packet"))
+                    self.protocol_errors.append((cycle_now() + 1,
+                                                 f"{label}: tvalid low inside a packet"))
                 if stalled is not None:
-                    self.protocol_errors.append((cycle_now() + 1, "tvalid dropped while stalled"))
+                    self.protocol_errors.append((cycle_now() + 1,
+                                                 f"{label}: tvalid dropped while stalled"))
                 stalled = None
                 continue
-            ready = int(dut.m_axis_tready.value)
+            ready = int(bus.tready.value)
             if stalled is not None or not ready:
-                now = (int(dut.m_axis_tdata.value), int(dut.m_axis_tkeep.value),
-                       int(dut.m_axis_tlast.value), int(dut.m_axis_tuser.value))
+                now = (int(bus.tdata.value), int(bus.tkeep.value),
+                       int(bus.tlast.value), int(bus.tuser.value))
                 if stalled is not None and now != stalled:
-                    self.protocol_errors.append((cycle_now() + 1, "m_axis changed while stalled"))
+                    self.protocol_errors.append((cycle_now() + 1,
+                                                 f"{label} changed while stalled"))
                 stalled = None if ready else now
             if not ready:
                 continue
-            in_packet = not int(dut.m_axis_tlast.value)
+            in_packet = not int(bus.tlast.value)
 
-    async def _collect(self):
+    async def _collect(self, index, sink):
         beat_bytes = self.config.beat_bytes
         while True:
-            frame = await self.sink.recv(compact=False)
+            frame = await sink.recv(compact=False)
             data = bytes(frame.tdata)
             tusers = frame.tuser if isinstance(frame.tuser, list) else [frame.tuser]
             keeps = frame.tkeep
@@ -293,7 +477,9 @@ class EgressAgent(uvm_component):
             packet.note["end"] = steps_to_cycle(frame.sim_time_end) if frame.sim_time_end \
                 else cycle_now()
             packet.note["start"] = steps_to_cycle(frame.sim_time_start or 0)
+            packet.note["stream"] = index
             self.packets += 1
+            self.stream_packets[index] += 1
             self.ap.write(("egress", packet.note["end"], packet))
 
 
@@ -443,6 +629,8 @@ class RawEgress(uvm_subscriber):
 
 
 MODEL_ERRORS = (Ambiguous, ModelError, TestFailure, arith.ConversionError)
+# above every stream index, so a horizon of (cycle, MAX_STREAMS) takes the whole cycle
+MAX_STREAMS = 2
 # engines kept side by side at most while forking
 MAX_BRANCHES = 8
 
@@ -462,7 +650,8 @@ class Scoreboard(uvm_subscriber):
         self.forks = 0
         self.heap = []
         self.order = itertools.count()
-        self.in_progress = None
+        # header cycle of the packet in progress on each stream
+        self.started = {}
         self.errors = []
         self.listeners = []
         self.outcomes = []
@@ -474,24 +663,44 @@ class Scoreboard(uvm_subscriber):
 
     def write(self, item):
         kind, when = item[0], item[1]
+        stream = item[4] if kind == "ingress" and len(item) > 4 else 0
         if kind == "start":
-            self.in_progress = when
+            self.started[item[3] if len(item) > 3 else 0] = when
             return
         if kind == "ingress":
-            self.in_progress = None
-        heapq.heappush(self.heap, (when, next(self.order), item))
+            self.started.pop(stream, None)
+        # Headers of one cycle are decided stream 0 first, so a stream-1 header sorts
+        # behind everything else seen in its cycle.
+        heapq.heappush(self.heap, (when, stream, next(self.order), item))
         self.flush()
 
     @property
     def model(self):
         return self.branches[0]
 
+    @property
+    def in_progress(self):
+        """Header cycle of the earliest packet still arriving, or None."""
+        return min(self.started.values()) if self.started else None
+
+    @in_progress.setter
+    def in_progress(self, value):
+        if value is not None:
+            raise ValueError("only None clears the packets in progress")
+        self.started = {}
+
     def flush(self, now=None):
-        horizon = self.in_progress if self.in_progress is not None else (
-            now if now is not None else cycle_now())
-        while self.heap and self.heap[0][0] <= horizon:
-            _, _, item = heapq.heappop(self.heap)
+        # A packet in progress holds back whatever its header would follow: items of
+        # later cycles, and at two streams stream-1 headers of its own cycle if it
+        # came in on stream 0.
+        if self.started:
+            horizon = min((when, stream) for stream, when in self.started.items())
+        else:
+            horizon = (now if now is not None else cycle_now(), MAX_STREAMS)
+        while self.heap and self.heap[0][:2] <= horizon:
+            item = heapq.heappop(self.heap)[-1]
             self._apply(item)
+        horizon = horizon[0]
         if not self.heap and horizon > self.model.now:
             # expiries due by now, so quiet ones show in the counts
             survivors, failures = [], []
@@ -552,12 +761,12 @@ class Scoreboard(uvm_subscriber):
     def _step(self, model, item):
         kind, when = item[0], item[1]
         if kind == "ingress":
-            return model.ingress(when, item[2], item[3])
+            return model.ingress(when, item[2], item[3], stream=item[4] if len(item) > 4 else 0)
         if kind == "egress":
             packet = item[2]
             for problem in packet.note.get("problems", []):
                 raise TestFailure(f"{packet.describe()}: {problem}")
-            return model.egress(when, packet)
+            return model.egress(when, packet, stream=packet.note.get("stream", 0))
         if kind == "command":
             model.push_command(when, item[2])
         elif kind == "completion":
