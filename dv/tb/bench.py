@@ -628,6 +628,46 @@ class RawEgress(uvm_subscriber):
             self.packets.append(item[2])
 
 
+class ArrivalOrder:
+    """Monitor items in the order the model takes them.
+
+    Items sort by cycle. A packet is given at its header cycle once its last beat is
+    in, and headers of one cycle go stream 0 first, so a stream-1 header sorts behind
+    everything else of its cycle. A packet still arriving holds back every item that
+    its header would precede.
+    """
+
+    def __init__(self):
+        self.heap = []
+        self.order = itertools.count()
+        # header cycle of the packet in progress on each stream
+        self.started = {}
+
+    def start(self, when, stream):
+        self.started[stream] = when
+
+    def push(self, item):
+        stream = item[4] if item[0] == "ingress" and len(item) > 4 else 0
+        if item[0] == "ingress":
+            self.started.pop(stream, None)
+        heapq.heappush(self.heap, (item[1], stream, next(self.order), item))
+
+    @property
+    def in_progress(self):
+        return min(self.started.values()) if self.started else None
+
+    def horizon(self, now):
+        if self.started:
+            return min((when, stream) for stream, when in self.started.items())
+        return (now, MAX_STREAMS)
+
+    def ready(self, now):
+        """Pop the items that nothing still arriving can precede."""
+        horizon = self.horizon(now)
+        while self.heap and self.heap[0][:2] <= horizon:
+            yield heapq.heappop(self.heap)[-1]
+
+
 MODEL_ERRORS = (Ambiguous, ModelError, TestFailure, arith.ConversionError)
 # above every stream index, so a horizon of (cycle, MAX_STREAMS) takes the whole cycle
 MAX_STREAMS = 2
@@ -648,10 +688,7 @@ class Scoreboard(uvm_subscriber):
         self.branches = [Engine(self.config, timing)]
         self.forking = False
         self.forks = 0
-        self.heap = []
-        self.order = itertools.count()
-        # header cycle of the packet in progress on each stream
-        self.started = {}
+        self.arrivals = ArrivalOrder()
         self.errors = []
         self.listeners = []
         self.outcomes = []
@@ -662,16 +699,10 @@ class Scoreboard(uvm_subscriber):
         self.latencies = []
 
     def write(self, item):
-        kind, when = item[0], item[1]
-        stream = item[4] if kind == "ingress" and len(item) > 4 else 0
-        if kind == "start":
-            self.started[item[3] if len(item) > 3 else 0] = when
+        if item[0] == "start":
+            self.arrivals.start(item[1], item[3] if len(item) > 3 else 0)
             return
-        if kind == "ingress":
-            self.started.pop(stream, None)
-        # Headers of one cycle are decided stream 0 first, so a stream-1 header sorts
-        # behind everything else seen in its cycle.
-        heapq.heappush(self.heap, (when, stream, next(self.order), item))
+        self.arrivals.push(item)
         self.flush()
 
     @property
@@ -681,27 +712,20 @@ class Scoreboard(uvm_subscriber):
     @property
     def in_progress(self):
         """Header cycle of the earliest packet still arriving, or None."""
-        return min(self.started.values()) if self.started else None
+        return self.arrivals.in_progress
 
     @in_progress.setter
     def in_progress(self, value):
         if value is not None:
             raise ValueError("only None clears the packets in progress")
-        self.started = {}
+        self.arrivals.started = {}
 
     def flush(self, now=None):
-        # A packet in progress holds back whatever its header would follow: items of
-        # later cycles, and at two streams stream-1 headers of its own cycle if it
-        # came in on stream 0.
-        if self.started:
-            horizon = min((when, stream) for stream, when in self.started.items())
-        else:
-            horizon = (now if now is not None else cycle_now(), MAX_STREAMS)
-        while self.heap and self.heap[0][:2] <= horizon:
-            item = heapq.heappop(self.heap)[-1]
+        now = now if now is not None else cycle_now()
+        for item in self.arrivals.ready(now):
             self._apply(item)
-        horizon = horizon[0]
-        if not self.heap and horizon > self.model.now:
+        horizon = self.arrivals.horizon(now)[0]
+        if not self.arrivals.heap and horizon > self.model.now:
             # expiries due by now, so quiet ones show in the counts
             survivors, failures = [], []
             for model in self.branches:
