@@ -110,10 +110,25 @@ def merge(*plans):
     return merged
 
 
-# The small build runs every test except those of the performance targets
+# Cases of two streams, which need a two-stream build. Churn needs more groups than
+# the small two-stream build has.
+TWO_STREAMS_ONLY = ("test_streams",)
+TWO_STREAMS = {"test_streams": None}
+TWO_STREAMS_SMALL = {
+    "test_streams": ["FullRate", "Fp8Rate", "ReverseOrderRate", "BurstLatency",
+                     "LagTwoStreams", "LagAloneTwoStreams", "AbortTwoStreams", "SameCycle",
+                     "HeldEgress", "PausedStaleSlot", "ResetMidPacket"],
+}
+
+# The small builds run every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
 PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER, MEETINGS)
-PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
+PLANS["small"] = {m: None for m in ALL_MODULES
+                  if m not in FULL_ONLY and m not in TWO_STREAMS_ONLY}
+PLANS["dual"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, TWO_STREAMS)
+PLANS["dual_small"] = merge({m: None for m in ALL_MODULES
+                             if m not in FULL_ONLY and m not in TWO_STREAMS_ONLY},
+                            TWO_STREAMS_SMALL)
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 
@@ -133,6 +148,11 @@ SPLITS = [
     ("test_traffic",     ["RandomOrderRate"]),
     ("test_traffic",     ["LastChildrenBurst"]),
     ("test_commands",    ["ExpiryBehindCompletion"]),
+    ("test_streams",     ["FullRate"]),
+    ("test_streams",     ["Fp8Rate"]),
+    ("test_streams",     ["ReverseOrderRate"]),
+    ("test_streams",     ["Churn"]),
+    ("test_streams",     ["BurstLatency", "PausedStaleSlot"]),
 ]
 
 

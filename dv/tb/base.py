@@ -187,14 +187,14 @@ class SbrTest(uvm_test):
     # ---------------------------------------------------------------- traffic
 
     def send(self, group, seq, child, payload, dtype=None, opcode=0, epoch=0, port=None,
-             length=None, beats=None, tail=b"", **flags):
+             length=None, beats=None, tail=b"", stream=None, **flags):
         dtype = arith.DT_BF16 if dtype is None else dtype
         header = Header(opcode=opcode, dtype=dtype, group=group, epoch=epoch, seq=seq,
                         child=child, **flags)
         packet = Ingress(header, child if port is None else port,
                          len(payload) if length is None else length, payload, beats=beats,
                          tail=tail)
-        self.env.ingress.send(packet)
+        self.env.ingress.send(packet, stream)
         return packet
 
     async def drained(self, extra=100, limit=50000):
@@ -354,12 +354,17 @@ class SbrTest(uvm_test):
                                     "ecc_uncorrectable"),
                                    ("FRAMING_ERRORS", regs.FRAMING_ERRORS, "framing"),
                                    ("COPY_DROPS", regs.COPY_DROPS, "copy_drops"),
-                                   ("NOTIFY_DROPS", regs.NOTIFY_DROPS, "notify_drops"),
-                                   ("PACKETS_IN", regs.PACKETS_IN, "packets_in"),
-                                   ("PACKETS_OUT", regs.PACKETS_OUT, "packets_out")):
+                                   ("NOTIFY_DROPS", regs.NOTIFY_DROPS, "notify_drops")):
             compare(name, await self.csr.read32(address), key)
-        if self.config.streams > 1:
-            problems += await self.check_stream_counters()
+        # PACKETS_IN and PACKETS_OUT count stream 0, and the counters of stream 1 follow
+        if self.config.streams == 1:
+            compare("PACKETS_IN", await self.csr.read32(regs.PACKETS_IN), "packets_in")
+            compare("PACKETS_OUT", await self.csr.read32(regs.PACKETS_OUT), "packets_out")
+        else:
+            for direction in ("in", "out"):
+                for stream, address in enumerate(self.stream_counters(direction)):
+                    compare(f"PACKETS_{direction.upper()} of stream {stream}",
+                            await self.csr.read32(address), (f"packets_{direction}", stream))
         if model.child_order_seen:
             compare("PARKS", await self.csr.read32(regs.PARKS), "parks")
             compare("REPLAYS", await self.csr.read32(regs.REPLAYS), "replays")
@@ -371,23 +376,13 @@ class SbrTest(uvm_test):
                 compare(f"g{group} GRP_{name.upper()}", values[name], ("group", group, name))
         return problems
 
-    async def check_stream_counters(self):
-        """Packets in and out of each stream against the model's own count per stream."""
-        model = self.model
-        problems = []
-        for stream in range(self.config.streams):
-            for direction in ("in", "out"):
-                address = getattr(regs, f"packets_{direction}", None)
-                if address is None:
-                    problems.append(f"the register map has no packets_{direction}(stream), so "
-                                    f"the stream {stream} count cannot be checked")
-                    continue
-                value = await self.csr.read32(address(stream))
-                low, high = model.counters.bounds((f"packets_{direction}", stream))
-                if not low <= value <= high:
-                    problems.append(f"PACKETS_{direction.upper()} of stream {stream} = {value}, "
-                                    f"model {low}..{high}")
-        return problems
+    def stream_counters(self, direction):
+        """Addresses of the packet counters of every stream, in or out."""
+        addresses = getattr(regs, f"PACKETS_{direction.upper()}_OF", None)
+        if addresses is None or len(addresses) < self.config.streams:
+            raise TestFailure(f"the register map has no PACKETS_{direction.upper()} counter "
+                              f"for each of {self.config.streams} streams")
+        return addresses[:self.config.streams]
 
     async def check_events_queue(self):
         records = await self.csr.events()

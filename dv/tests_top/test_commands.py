@@ -240,6 +240,7 @@ class AbortBound(SbrTest):
     """An abort of a busy group completes within 14 x MAX_WINDOW + 44 cycles under traffic."""
 
     timeout_cycles = 300_000
+    bound_extra = 44
 
     async def body(self):
         cfg = self.config
@@ -257,7 +258,7 @@ class AbortBound(SbrTest):
         await self.drained(300)
         job.start()
         await self.cycles(500)
-        bound = 14 * cfg.max_window + 44
+        bound = 14 * cfg.max_window + self.bound_extra
         worst = 0
         for attempt in range(2):
             self.csr.polling = False
