@@ -378,6 +378,8 @@ class SbrTest(uvm_test):
 
     def stream_counters(self, direction):
         """Addresses of the packet counters of every stream, in or out."""
+        if self.config.streams == 1:
+            return (getattr(regs, f"PACKETS_{direction.upper()}"),)
         addresses = getattr(regs, f"PACKETS_{direction.upper()}_OF", None)
         if addresses is None or len(addresses) < self.config.streams:
             raise TestFailure(f"the register map has no PACKETS_{direction.upper()} counter "
