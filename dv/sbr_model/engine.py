@@ -300,6 +300,8 @@ class Engine:
         self.choices = {}
         # stream of the packet being decided
         self.stream = 0
+        # newest copy or notification request that has left, by stream and class
+        self.left_on_stream = {}
 
     def _new_group(self, number):
         group = Group(number)
@@ -1364,9 +1366,13 @@ class Engine:
         if entry is None:
             raise ModelError(f"unexpected egress packet: {seen.describe()}"
                              f"{self._payload_difference(seen)}")
-        # copies and notifications leave in the order of their requests
+        # copies and notifications leave in the order of their requests, at two streams
+        # on each stream only
         for kinds in (COPY_KINDS, NOTIFY_KINDS):
             if entry.packet.kind not in kinds:
+                continue
+            if self.config.streams > 1:
+                self._stream_order(entry, kinds, stream)
                 continue
             for older in self.expected:
                 if older is entry:
@@ -1385,6 +1391,19 @@ class Engine:
         if entry.new_result and entry.slot is not None:
             self._sent(entry.slot)
         return entry
+
+    def _stream_order(self, entry, kinds, stream):
+        """A request must not leave behind a newer one of its class on its own stream."""
+        key = (stream, kinds)
+        newest = self.left_on_stream.get(key)
+        timed = newest is not None and regs.NT_TIMEOUT in (newest.packet.header.status,
+                                                           entry.packet.header.status)
+        if (newest is not None and not newest.optional and not entry.optional and not timed
+                and entry.since + self.timing.queue_window < newest.since):
+            raise ModelError(f"{entry.packet.describe()} left on stream {stream} after the "
+                             f"newer request {newest.packet.describe()}")
+        if newest is None or entry.since > newest.since:
+            self.left_on_stream[key] = entry
 
     def _payload_difference(self, seen):
         """First differing element against a waiting packet that differs only in payload."""

@@ -107,3 +107,36 @@ def test_one_stream_counts_stream_zero():
     assert counters.bounds(("packets_in", 0)) == counters.bounds("packets_in") == (1, 1)
     assert counters.bounds(("packets_out", 0)) == counters.bounds("packets_out") == (1, 1)
     assert regs.PACKETS_IN and regs.PACKETS_OUT
+
+
+# ----------------------------------------------------------------------------
+# Order of copies between streams
+# ----------------------------------------------------------------------------
+
+def two_copies(config):
+    """A completed chunk and two retransmissions, each answered with a copy."""
+    bench = Bench(config)
+    bench.create(4, children=2)
+    payload = bytes(64)
+    bench.send(4, 0, 0, payload)
+    bench.send(4, 0, 1, payload)
+    bench.drain()
+    bench.send(4, 0, 0, payload, retransmit=1, gap=100)
+    bench.send(4, 0, 1, payload, retransmit=1, gap=100)
+    copies = [entry.packet for entry in bench.engine.outstanding()]
+    assert [packet.kind for packet in copies] == ["copy", "copy"]
+    return bench, copies
+
+
+def test_copies_may_pass_each_other_on_two_streams():
+    bench, (older, newer) = two_copies(DUAL)
+    bench.engine.egress(bench.step(), newer, stream=0)
+    bench.engine.egress(bench.step(), older, stream=1)
+    assert not bench.engine.outstanding()
+
+
+def test_copies_keep_their_order_on_one_stream():
+    bench, (older, newer) = two_copies(DUAL)
+    bench.engine.egress(bench.step(), newer, stream=1)
+    with pytest.raises(ModelError):
+        bench.engine.egress(bench.step(), older, stream=1)
