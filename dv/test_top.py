@@ -110,13 +110,13 @@ def merge(*plans):
     return merged
 
 
-# Cases of two streams, which need a two-stream build. Churn needs more groups than
-# the small two-stream build has.
+# Cases of two streams, which need a two-stream build. The full-rate, FP8, churn and
+# header-lag cases size their quotas for the default build, as their one-stream
+# versions do, so the small two-stream build runs the others.
 TWO_STREAMS_ONLY = ("test_streams",)
 TWO_STREAMS = {"test_streams": None}
 TWO_STREAMS_SMALL = {
-    "test_streams": ["FullRate", "Fp8Rate", "ReverseOrderRate", "BurstLatency",
-                     "LagTwoStreams", "LagAloneTwoStreams", "AbortTwoStreams", "SameCycle",
+    "test_streams": ["ReverseOrderRate", "BurstLatency", "AbortTwoStreams", "SameCycle",
                      "HeldEgress", "PausedStaleSlot", "ResetMidPacket"],
 }
 

@@ -366,7 +366,9 @@ class EgressAgent(uvm_component):
     """AXI4-Stream sinks for every m_axis bus with random backpressure.
 
     Each stream is checked against its own AXI4-Stream rules, and every packet goes
-    to the scoreboard with the stream that carried it.
+    to the scoreboard with the stream that carried it. A test uses stream 0 alone
+    unless it calls use(): the other streams stay held, so every packet must leave
+    on stream 0, and a test written for one stream sees one stream at any build.
     """
 
     def build_phase(self):
@@ -388,14 +390,24 @@ class EgressAgent(uvm_component):
             self.sinks.append(sink)
             cocotb.start_soon(self._collect(index, sink))
             cocotb.start_soon(self._protocol_watch(index, sink.bus))
+        self.use(1)
+
+    def use(self, count):
+        """Take packets on the first count streams and hold the others."""
+        self.active = self.sinks[:count]
+        for sink in self.sinks[count:]:
+            sink.set_pause_generator(None)
+            sink.pause = True
+        for sink in self.active:
+            sink.pause = False
 
     @property
     def sink(self):
-        return Together(self.sinks)
+        return Together(self.active)
 
     def backpressure(self, probability, seed, stream=None):
-        """tready low on each beat with the given probability, on one stream or on all."""
-        for index, sink in enumerate(self.sinks):
+        """tready low on each beat with the given probability, on one stream or on all used."""
+        for index, sink in enumerate(self.active):
             if stream is not None and index != stream:
                 continue
             if probability <= 0:

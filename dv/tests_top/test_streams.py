@@ -75,6 +75,7 @@ class TwoStreams:
             raise TestFailure(f"{type(self).__name__} needs a two-stream build, this one has "
                               f"{self.config.streams}")
         self.env.ingress.route = self.route
+        self.env.egress.use(self.config.streams)
         for stream in self.env.ingress.streams:
             stream.samples = [0, 0]
 
@@ -233,6 +234,7 @@ class SameCycle(StreamTest):
         rng = np.random.default_rng(2201)
         group = 6
         await self.create(group, children=3, window_log2=4, quota=16)
+        self.chunks = []
         seq = 0
         problems = []
         for dtype in ALL_TYPES:
@@ -281,8 +283,6 @@ class SameCycle(StreamTest):
         raise TestFailure(f"{NAMES[dtype]}: no payloads whose sum depends on the order")
 
     async def chunk(self, group, seq, dtype, payloads):
-        if not hasattr(self, "chunks"):
-            self.chunks = []
         opening, first, second = payloads
         self.send(group, seq, 2, opening, dtype=dtype, stream=0)
         await self.both_idle()
@@ -343,7 +343,11 @@ class HeldEgress(StreamTest):
         other = 1 - held
         sink = self.env.egress.sinks[held]
         bus = sink.bus
+        waited = 0
         while int(bus.tvalid.value):
+            waited += 1
+            if waited > 2000:
+                raise TestFailure(f"stream {held} never idle between packets")
             await FallingEdge(self.dut.clk)
         sink.pause = True
         start = cycle_now()
