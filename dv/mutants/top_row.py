@@ -62,7 +62,7 @@ try:
     if not args.prebuilt:
         simulator.build(
             sources=test_top.sources(),
-            hdl_toplevel="sbr_top",
+            hdl_toplevel=test_top.TOPLEVEL,
             defines=defines,
             includes=[str(root / "rtl")],
             build_args=build_args,
@@ -78,7 +78,7 @@ if args.module is None:
 
 try:
     simulator.test(
-        hdl_toplevel="sbr_top",
+        hdl_toplevel=test_top.TOPLEVEL,
         hdl_toplevel_lang="verilog",
         test_module=args.module,
         build_dir=str(build_dir),
