@@ -110,14 +110,14 @@ def merge(*plans):
     return merged
 
 
-# Cases of two streams, which need a two-stream build. The full-rate, FP8, churn and
-# header-lag cases size their quotas for the default build, as their one-stream
-# versions do, so the small two-stream build runs the others.
+# Cases of two streams, which need a two-stream build. The rate, churn, header-lag and
+# replay-latency cases size their groups and quotas for the default build, as their
+# one-stream versions do, so the small two-stream build runs the others.
 TWO_STREAMS_ONLY = ("test_streams",)
 TWO_STREAMS = {"test_streams": None}
 TWO_STREAMS_SMALL = {
-    "test_streams": ["ReverseOrderRate", "BurstLatency", "AbortTwoStreams", "SameCycle",
-                     "HeldEgress", "PausedStaleSlot", "ResetMidPacket"],
+    "test_streams": ["BurstLatency", "AbortTwoStreams", "SameCycle", "HeldEgress",
+                     "PausedStaleSlot", "ResetMidPacket"],
 }
 
 # The small builds run every test except those of the performance targets
@@ -153,6 +153,8 @@ SPLITS = [
     ("test_streams",     ["ReverseOrderRate"]),
     ("test_streams",     ["Churn"]),
     ("test_streams",     ["BurstLatency", "PausedStaleSlot"]),
+    ("test_streams",     ["LagTwoStreams", "LagAloneTwoStreams", "LagReplaysTwoStreams",
+                          "ReplayLatency"]),
 ]
 
 

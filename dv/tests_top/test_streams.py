@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge
 
 import test_commands
 import test_header_lag
+import test_review_latency
 import test_traffic
 from sbr_model import arith, regs
 from sbr_model.packet import max_payload
@@ -20,6 +21,7 @@ from test_traffic import ACCEPT_TARGET, LATENCY_TARGET
 
 # Two-stream bounds of the specification (latency, header lag and abort bounds)
 LAG_BOUND = 89
+REPLAY_LAG_BOUND = LAG_BOUND + 81
 ABORT_EXTRA = 52
 
 FP8_TYPES = (arith.DT_FP8_E4M3, arith.DT_FP8_E5M2)
@@ -194,20 +196,45 @@ class BurstLatency(TwoStreams, test_traffic.LastChildrenBurst):
     route = staticmethod(by_child_and_group)
 
 
+class TwoStreamLag(TwoStreams):
+    """Header-lag cases held to the two-stream bounds in place of the one-stream ones."""
+
+    async def measure(self, label, count, cycles_per_packet, bound=test_header_lag.LAG_BOUND):
+        bound = {test_header_lag.LAG_BOUND: LAG_BOUND,
+                 test_header_lag.REPLAY_LAG_BOUND: REPLAY_LAG_BOUND}[bound]
+        return await super().measure(label, count, cycles_per_packet, bound)
+
+
 @pyuvm.test()
-class LagTwoStreams(TwoStreams, test_header_lag.OneRowWithAcks):
+class LagTwoStreams(TwoStreamLag, test_header_lag.OneRowWithAcks):
     """One-row packets with their acks, releases and sent ops on both streams."""
 
-    async def measure(self, label, count, cycles_per_packet, bound=LAG_BOUND):
-        return await super().measure(label, count, cycles_per_packet, bound)
+
+@pyuvm.test()
+class LagAloneTwoStreams(TwoStreamLag, test_header_lag.OneRowAlone):
+    """One-row packets back to back on both streams with no spawned op."""
 
 
 @pyuvm.test()
-class LagAloneTwoStreams(TwoStreams, test_header_lag.OneRowAlone):
-    """One-row packets back to back on both streams with no spawned op."""
+class LagReplaysTwoStreams(TwoStreamLag, test_header_lag.OneRowWithReplays):
+    """The one-row packets with acks on both streams while child-order chunks replay."""
 
-    async def measure(self, label, count, cycles_per_packet, bound=LAG_BOUND):
-        return await super().measure(label, count, cycles_per_packet, bound)
+
+@pyuvm.test()
+class ReplayLatency(TwoStreams, test_review_latency.ReplayRunLatency):
+    """Isolated child-order chunks with k replays after the last contribution.
+
+    Each group sends on one stream, so the runs alternate between the streams.
+    """
+
+    route = staticmethod(by_group)
+
+    def replay_bound(self, run):
+        """L_0 + REPLAY_CREDITS x D_r + k x (D_r + I), with D_r counted in double rows."""
+        double_rows = -(-self.config.rows // 2)
+        replay_cycles = 4 * -(-double_rows // 4)
+        return (LATENCY_TARGET + test_review_latency.REPLAY_CREDITS * replay_cycles
+                + run * (replay_cycles + test_review_latency.REPLAY_ISSUE))
 
 
 @pyuvm.test()
