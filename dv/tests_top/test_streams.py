@@ -539,6 +539,66 @@ class PausedStaleSlot(StreamTest):
 
 
 @pyuvm.test()
+class IngressEnablePerStream(StreamTest):
+    """Each stream's CTRL.ingress_enable bit closes that stream alone between packets.
+
+    The bit is cleared while a packet is in progress on its stream, so that packet
+    is taken to its end, the next one is held, and the other stream keeps taking
+    packets.
+    """
+
+    async def run(self):
+        cfg = self.config
+        rng = np.random.default_rng(5150)
+        length = 1024
+        both = (1 << cfg.streams) - 1
+        problems = []
+        for closed in range(cfg.streams):
+            group = 2 + closed
+            await self.create(group, children=4, window_log2=1, quota=4)
+            other = 1 - closed
+            held = self.env.ingress.streams[closed]
+            open_stream = self.env.ingress.streams[other]
+            before = held.accepted
+            for child in (0, 1):
+                self.send(group, 0, child, make_payload(rng, arith.DT_BF16, length),
+                          stream=closed)
+            start = cycle_now()
+            while held.in_progress is None:
+                if cycle_now() - start > 2000:
+                    raise TestFailure(f"no packet started on stream {closed}")
+                await self.cycles(1)
+            # hold the packet mid-way so the write surely lands inside it
+            held.source.pause = True
+            await self.csr.write32(regs.CTRL, both & ~(1 << closed))
+            if held.in_progress is None:
+                raise TestFailure(f"stream {closed}: the packet ended before CTRL was written")
+            held.source.pause = False
+            taken_other = open_stream.accepted
+            for child in (2, 3):
+                self.send(group, 0, child, make_payload(rng, arith.DT_BF16, length),
+                          stream=other)
+            await self.cycles(300)
+            taken = held.accepted - before
+            if taken != 1 or held.in_progress is not None:
+                problems.append(f"stream {closed}: {taken} packets taken with its bit cleared "
+                                "mid-packet, expected 1")
+            if int(held.source.bus.tready.value):
+                problems.append(f"stream {closed}: tready high with its bit cleared")
+            if open_stream.accepted - taken_other != 2:
+                problems.append(f"stream {other} took {open_stream.accepted - taken_other} "
+                                f"packets while stream {closed} was closed, expected 2")
+            await self.csr.write32(regs.CTRL, both)
+            await self.both_idle()
+            await self.settle()
+            if len(self.seen(group, 0, "down")) != 1:
+                problems.append(f"stream {closed}: the held packet did not complete its chunk "
+                                "after the stream reopened")
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+
+@pyuvm.test()
 class ResetMidPacket(StreamTest):
     """A reset while a packet is in progress on each ingress stream."""
 
