@@ -115,6 +115,15 @@ class StreamTest(TwoStreams, SbrTest):
     async def run(self):
         raise NotImplementedError
 
+    async def hold_inside(self, stream, limit=2000):
+        """Pause a stream's source once a packet is in progress on it."""
+        start = cycle_now()
+        while stream.in_progress is None:
+            if cycle_now() - start > limit:
+                raise TestFailure(f"no packet in progress on stream {stream.index}")
+            await self.cycles(1)
+        stream.source.pause = True
+
     async def both_idle(self, limit=50000):
         """Wait until neither stream has a packet queued or in progress."""
         start = cycle_now()
@@ -563,13 +572,8 @@ class IngressEnablePerStream(StreamTest):
             for child in (0, 1):
                 self.send(group, 0, child, make_payload(rng, arith.DT_BF16, length),
                           stream=closed)
-            start = cycle_now()
-            while held.in_progress is None:
-                if cycle_now() - start > 2000:
-                    raise TestFailure(f"no packet started on stream {closed}")
-                await self.cycles(1)
             # hold the packet mid-way so the write surely lands inside it
-            held.source.pause = True
+            await self.hold_inside(held)
             await self.csr.write32(regs.CTRL, both & ~(1 << closed))
             if held.in_progress is None:
                 raise TestFailure(f"stream {closed}: the packet ended before CTRL was written")
@@ -618,12 +622,7 @@ class ResetMidPacket(StreamTest):
 
         # hold each stream inside a packet
         for stream in self.env.ingress.streams:
-            start = cycle_now()
-            while stream.in_progress is None:
-                if cycle_now() - start > 2000:
-                    raise TestFailure(f"no packet in progress on stream {stream.index}")
-                await self.cycles(1)
-            stream.source.pause = True
+            await self.hold_inside(stream)
         await self.cycles(4)
         cut = [stream.index for stream in self.env.ingress.streams
                if stream.in_progress is None]
