@@ -110,10 +110,25 @@ def merge(*plans):
     return merged
 
 
-# The small build runs every test except those of the performance targets
+# Cases of two streams, which need a two-stream build. The rate, churn, header-lag and
+# replay-latency cases size their groups and quotas for the default build, as their
+# one-stream versions do, so the small two-stream build runs the others.
+TWO_STREAMS_ONLY = ("test_streams",)
+TWO_STREAMS = {"test_streams": None}
+TWO_STREAMS_SMALL = {
+    "test_streams": ["BurstLatency", "AbortTwoStreams", "SameCycle", "HeldEgress",
+                     "PausedStaleSlot", "IngressEnablePerStream", "ResetMidPacket"],
+}
+
+# The small builds run every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
 PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER, MEETINGS)
-PLANS["small"] = {m: None for m in ALL_MODULES if m not in FULL_ONLY}
+PLANS["small"] = {m: None for m in ALL_MODULES
+                  if m not in FULL_ONLY and m not in TWO_STREAMS_ONLY}
+PLANS["dual"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, TWO_STREAMS)
+PLANS["dual_small"] = merge({m: None for m in ALL_MODULES
+                             if m not in FULL_ONLY and m not in TWO_STREAMS_ONLY},
+                            TWO_STREAMS_SMALL)
 PLANS["middle"] = merge(EVERY_BUILD, CORNER_CASES)
 PLANS["narrow"] = merge(EVERY_BUILD, NARROW_LATENCY)
 
@@ -133,6 +148,13 @@ SPLITS = [
     ("test_traffic",     ["RandomOrderRate"]),
     ("test_traffic",     ["LastChildrenBurst"]),
     ("test_commands",    ["ExpiryBehindCompletion"]),
+    ("test_streams",     ["FullRate"]),
+    ("test_streams",     ["Fp8Rate"]),
+    ("test_streams",     ["ReverseOrderRate"]),
+    ("test_streams",     ["Churn"]),
+    ("test_streams",     ["BurstLatency", "PausedStaleSlot"]),
+    ("test_streams",     ["LagTwoStreams", "LagAloneTwoStreams", "LagReplaysTwoStreams",
+                          "ReplayLatency"]),
 ]
 
 
@@ -285,19 +307,24 @@ for path in (str(DV / "tests_top"), str(DV)):
         sys.path.insert(0, path)
 
 
+# One bus per stream around sbr_top, in every build
+TESTBENCH_TOP = DV / "tb" / "sbr_tb_top.sv"
+TOPLEVEL = "sbr_tb_top"
+
+
 def sources():
     listing = (ROOT / "rtl" / "sbr.f").read_text().split()
     files = [str(ROOT / name) for name in listing if not name.startswith("//")]
     if COVERAGE:
         files += [str(path) for path in sorted((DV / "cover").glob("*.sv"))]
-    return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files
+    return [str(ROOT / "rtl" / "sbr_lint.vlt")] + files + [str(TESTBENCH_TOP)]
 
 
 def build(name):
     runner = get_runner("verilator")
     runner.build(
         sources=sources(),
-        hdl_toplevel="sbr_top",
+        hdl_toplevel=TOPLEVEL,
         defines=BUILDS[name],
         includes=[str(ROOT / "rtl")],
         build_args=BUILD_ARGS,
@@ -322,7 +349,7 @@ def simulate(run):
     runner = get_runner("verilator")
     try:
         runner.test(
-            hdl_toplevel="sbr_top",
+            hdl_toplevel=TOPLEVEL,
             hdl_toplevel_lang="verilog",
             test_module=run.module,
             build_dir=str(directory),

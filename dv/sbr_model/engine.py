@@ -298,6 +298,10 @@ class Engine:
         self.release_at = now
         # orders taken at a Fork, by its key
         self.choices = {}
+        # stream of the packet being decided
+        self.stream = 0
+        # newest copy or notification request that has left, by stream and class
+        self.left_on_stream = {}
 
     def _new_group(self, number):
         group = Group(number)
@@ -695,8 +699,14 @@ class Engine:
         """Payload beats declared by a packet's length."""
         return payload_beats(packet.length, self.config.beat_bytes)
 
-    def ingress(self, now, packet, end=None):
-        """One packet accepted on s_axis; now is the cycle of its header beat."""
+    def ingress(self, now, packet, end=None, stream=0):
+        """One packet accepted on s_axis; now is the cycle of its header beat.
+
+        At two streams packets are given in the order of their header beats, by cycle
+        and stream 0 first within a cycle, which is the order of their decisions.
+        """
+        self._check_stream(stream)
+        self.stream = stream
         self.advance(now)
         self.packet_end = now if end is None else end
         self.release_at = now
@@ -714,9 +724,14 @@ class Engine:
                     and self.choices.get(key) == "expiry first":
                 self._expire(slot)
 
+    def _check_stream(self, stream):
+        if not 0 <= stream < self.config.streams:
+            raise ModelError(f"stream {stream} in a {self.config.streams}-stream build")
+
     def _ingress(self, now, packet):
         h = packet.header
         self._count("packets_in")
+        self._count(("packets_in", self.stream))
         reason = self._static_check(h, packet.length)
         if reason:
             self._count_header(h, {reason}, counted=self._group_counted(h))
@@ -1330,8 +1345,13 @@ class Engine:
 
     # ------------------------------------------------------------------ egress
 
-    def egress(self, now, seen):
-        """A packet left on m_axis; now is the cycle of its last beat."""
+    def egress(self, now, seen, stream=0):
+        """A packet left on m_axis; now is the cycle of its last beat.
+
+        Any packet may leave on either egress stream, so the stream only selects the
+        counter.
+        """
+        self._check_stream(stream)
         self.advance(now)
         self.packet_end = self.release_at = self.now
         entry = self._match(seen)
@@ -1346,9 +1366,13 @@ class Engine:
         if entry is None:
             raise ModelError(f"unexpected egress packet: {seen.describe()}"
                              f"{self._payload_difference(seen)}")
-        # copies and notifications leave in the order of their requests
+        # copies and notifications leave in the order of their requests, at two streams
+        # on each stream only
         for kinds in (COPY_KINDS, NOTIFY_KINDS):
             if entry.packet.kind not in kinds:
+                continue
+            if self.config.streams > 1:
+                self._stream_order(entry, kinds, stream)
                 continue
             for older in self.expected:
                 if older is entry:
@@ -1361,11 +1385,25 @@ class Engine:
         entry.matched = True
         self.expected.remove(entry)
         self._count("packets_out")
+        self._count(("packets_out", stream))
         if entry.packet.kind in NOTIFY_KINDS:
             self._notice_left()
         if entry.new_result and entry.slot is not None:
             self._sent(entry.slot)
         return entry
+
+    def _stream_order(self, entry, kinds, stream):
+        """A request must not leave behind a newer one of its class on its own stream."""
+        key = (stream, kinds)
+        newest = self.left_on_stream.get(key)
+        timed = newest is not None and regs.NT_TIMEOUT in (newest.packet.header.status,
+                                                           entry.packet.header.status)
+        if (newest is not None and not newest.optional and not entry.optional and not timed
+                and entry.since + self.timing.queue_window < newest.since):
+            raise ModelError(f"{entry.packet.describe()} left on stream {stream} after the "
+                             f"newer request {newest.packet.describe()}")
+        if newest is None or entry.since > newest.since:
+            self.left_on_stream[key] = entry
 
     def _payload_difference(self, seen):
         """First differing element against a waiting packet that differs only in payload."""

@@ -14,7 +14,7 @@ from sbr_model import Timing, arith, regs
 from sbr_model.engine import event_queue_problems
 from sbr_model.packet import Header, Ingress
 
-from .bench import PERIOD_NS, SbrEnv, TestFailure, build_config, cycle_now
+from .bench import PERIOD_NS, SbrEnv, TestFailure, build_config, cycle_now, design
 from .traffic import Traffic
 
 ROOT = dict(is_root=1, acc_timeout=0x4000, wait_timeout=0x4000)
@@ -64,7 +64,7 @@ class SbrTest(uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
-        dut = cocotb.top
+        dut = design()
         self.dut = dut
         # Clock and reset are written at once, before the simulator's first evaluation,
         # because a clock that starts from a random 1 gives a rising edge that samples
@@ -187,14 +187,14 @@ class SbrTest(uvm_test):
     # ---------------------------------------------------------------- traffic
 
     def send(self, group, seq, child, payload, dtype=None, opcode=0, epoch=0, port=None,
-             length=None, beats=None, tail=b"", **flags):
+             length=None, beats=None, tail=b"", stream=None, **flags):
         dtype = arith.DT_BF16 if dtype is None else dtype
         header = Header(opcode=opcode, dtype=dtype, group=group, epoch=epoch, seq=seq,
                         child=child, **flags)
         packet = Ingress(header, child if port is None else port,
                          len(payload) if length is None else length, payload, beats=beats,
                          tail=tail)
-        self.env.ingress.send(packet)
+        self.env.ingress.send(packet, stream)
         return packet
 
     async def drained(self, extra=100, limit=50000):
@@ -212,8 +212,9 @@ class SbrTest(uvm_test):
         ingress = self.env.ingress
         start = cycle_now()
         while (any(p.header.group == group for p in ingress.queued)
-               or (ingress.in_progress is not None
-                   and ingress.in_progress[1].header.group == group)):
+               or any(stream.in_progress is not None
+                      and stream.in_progress[1].header.group == group
+                      for stream in ingress.streams)):
             if cycle_now() - start > limit:
                 raise TestFailure(f"g{group} still has packets on s_axis after {limit} cycles")
             await self.cycles(4)
@@ -353,10 +354,17 @@ class SbrTest(uvm_test):
                                     "ecc_uncorrectable"),
                                    ("FRAMING_ERRORS", regs.FRAMING_ERRORS, "framing"),
                                    ("COPY_DROPS", regs.COPY_DROPS, "copy_drops"),
-                                   ("NOTIFY_DROPS", regs.NOTIFY_DROPS, "notify_drops"),
-                                   ("PACKETS_IN", regs.PACKETS_IN, "packets_in"),
-                                   ("PACKETS_OUT", regs.PACKETS_OUT, "packets_out")):
+                                   ("NOTIFY_DROPS", regs.NOTIFY_DROPS, "notify_drops")):
             compare(name, await self.csr.read32(address), key)
+        # PACKETS_IN and PACKETS_OUT count stream 0, and the counters of stream 1 follow
+        if self.config.streams == 1:
+            compare("PACKETS_IN", await self.csr.read32(regs.PACKETS_IN), "packets_in")
+            compare("PACKETS_OUT", await self.csr.read32(regs.PACKETS_OUT), "packets_out")
+        else:
+            for direction in ("in", "out"):
+                for stream, address in enumerate(self.stream_counters(direction)):
+                    compare(f"PACKETS_{direction.upper()} of stream {stream}",
+                            await self.csr.read32(address), (f"packets_{direction}", stream))
         if model.child_order_seen:
             compare("PARKS", await self.csr.read32(regs.PARKS), "parks")
             compare("REPLAYS", await self.csr.read32(regs.REPLAYS), "replays")
@@ -367,6 +375,16 @@ class SbrTest(uvm_test):
             for name in ("packets", "drops", "retransmits", "errors"):
                 compare(f"g{group} GRP_{name.upper()}", values[name], ("group", group, name))
         return problems
+
+    def stream_counters(self, direction):
+        """Addresses of the packet counters of every stream, in or out."""
+        if self.config.streams == 1:
+            return (getattr(regs, f"PACKETS_{direction.upper()}"),)
+        addresses = getattr(regs, f"PACKETS_{direction.upper()}_OF", None)
+        if addresses is None or len(addresses) < self.config.streams:
+            raise TestFailure(f"the register map has no PACKETS_{direction.upper()} counter "
+                              f"for each of {self.config.streams} streams")
+        return addresses[:self.config.streams]
 
     async def check_events_queue(self):
         records = await self.csr.events()
