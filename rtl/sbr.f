@@ -35,6 +35,7 @@ rtl/sbr_cmd_compl.sv
 rtl/sbr_cmd_engine.sv
 rtl/sbr_accum_lanes.sv
 rtl/sbr_replay_read.sv
+rtl/sbr_accum_dispatch.sv
 rtl/sbr_accum_take.sv
 rtl/sbr_accum_outcome.sv
 rtl/sbr_accum_ctrl.sv

@@ -17,16 +17,17 @@ module sbr_accum
     input logic       rst_n,
     input logic [1:0] phase,
 
-    // Payload rows
-    input  logic                       row_valid,
-    output logic                       row_ready,
-    input  logic [CFG.STREAM_BITS-1:0] row_data,
-    input  logic                       row_last,
-    input  logic                       row_pad,
-    input  logic                       row_frame_err,
-    input  logic                       row_high,
-    input  logic                       row_entry_last,
-    output logic                       packet_retire,
+    // Payload rows of every stream
+    input  logic                    row_valid     [CFG.STREAMS],
+    output logic                    row_ready     [CFG.STREAMS],
+    input  logic [dp_bits(CFG)-1:0] row_data      [CFG.STREAMS],
+    input  logic                    row_last      [CFG.STREAMS],
+    input  logic                    row_pad       [CFG.STREAMS],
+    input  logic                    row_frame_err [CFG.STREAMS],
+    input  logic                    row_high      [CFG.STREAMS],
+    input  logic                    row_entry_last[CFG.STREAMS],
+    input  logic                    row_whole     [CFG.STREAMS],
+    output logic                    packet_retire [CFG.STREAMS],
 
     // Header decisions
     input logic                  dec_valid,
@@ -34,22 +35,24 @@ module sbr_accum
     input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
 
     // Buffer read-modify-write
-    output logic                                      rmw_rd_valid,
-    output buf_addr_t                                 rmw_rd_addr,
-    input  logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_rd_data,
-    input  logic      [       CFG.STREAM_BITS/16-1:0] rmw_rd_sbe,
-    input  logic      [       CFG.STREAM_BITS/16-1:0] rmw_rd_ded,
-    output logic                                      rmw_wr_valid,
-    output buf_addr_t                                 rmw_wr_addr,
-    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_wr_data,
-    output logic      [       CFG.STREAM_BITS/16-1:0] rmw_wr_poison,
+    output logic                                 rmw_rd_valid,
+    output buf_addr_t                            rmw_rd_addr,
+    output logic                                 rmw_rd_low_only,
+    input  logic      [dp_lanes(CFG)*WORD_W-1:0] rmw_rd_data,
+    input  logic      [       dp_lanes(CFG)-1:0] rmw_rd_sbe,
+    input  logic      [       dp_lanes(CFG)-1:0] rmw_rd_ded,
+    output logic                                 rmw_wr_valid,
+    output buf_addr_t                            rmw_wr_addr,
+    output logic      [dp_lanes(CFG)*WORD_W-1:0] rmw_wr_data,
+    output logic      [       dp_lanes(CFG)-1:0] rmw_wr_poison,
 
     // Buffer parking reads
-    output logic                                      rep_rd_valid,
-    output buf_addr_t                                 rep_rd_addr,
-    input  logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rep_rd_data,
-    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_sbe,
-    input  logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_ded,
+    output logic                                 rep_rd_valid,
+    output buf_addr_t                            rep_rd_addr,
+    output logic                                 rep_rd_low_only,
+    input  logic      [dp_lanes(CFG)*WORD_W-1:0] rep_rd_data,
+    input  logic      [       dp_lanes(CFG)-1:0] rep_rd_sbe,
+    input  logic      [       dp_lanes(CFG)-1:0] rep_rd_ded,
 
     // Result read offsets held by the replay reader and the builder
     output logic [1:0] rep_offset_held,
@@ -71,22 +74,24 @@ module sbr_accum
     output cnt_evt_t  evt
 );
 
-  logic    take_issue;
-  logic    take_high;
-  logic    i_valid;
-  logic    m_valid;
-  logic    d_valid;
-  red_op_e d_opcode;
-  dtype_e  d_dtype;
-  logic    d_overwrite;
-  logic    d_forward;
-  logic    d_pad;
-  logic    d_replay;
-  logic    d_park_late;
-  logic    lanes_valid;
+  logic                        take_issue;
+  logic    [     STREAM_W-1:0] take_stream;
+  logic    [ dp_bits(CFG)-1:0] take_data;
+  logic                        take_high;
+  logic                        i_valid;
+  logic                        m_valid;
+  logic                        d_valid;
+  red_op_e                     d_opcode;
+  dtype_e                      d_dtype;
+  logic                        d_overwrite;
+  logic                        d_forward;
+  logic                        d_pad;
+  logic                        d_replay;
+  logic                        d_park_late;
+  logic                        lanes_valid;
 
-  logic [CFG.STREAM_BITS/16-1:0] x_park_sbe;
-  logic [CFG.STREAM_BITS/16-1:0] x_park_ded;
+  logic    [dp_lanes(CFG)-1:0] x_park_sbe;
+  logic    [dp_lanes(CFG)-1:0] x_park_ded;
 
   // ==========================================================================
   // Control
@@ -111,16 +116,19 @@ module sbr_accum
       .row_frame_err  (row_frame_err),
       .row_high       (row_high),
       .row_entry_last (row_entry_last),
+      .row_whole      (row_whole),
       .packet_retire  (packet_retire),
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_low_only(rmw_rd_low_only),
       .rmw_wr_valid   (rmw_wr_valid),
       .rmw_wr_addr    (rmw_wr_addr),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_offset_held(rep_offset_held),
       .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held),
@@ -128,6 +136,7 @@ module sbr_accum
       .rend_ready     (rend_ready),
       .rend           (rend),
       .take_issue     (take_issue),
+      .take_stream    (take_stream),
       .take_high      (take_high),
       .i_valid        (i_valid),
       .m_valid        (m_valid),
@@ -157,6 +166,16 @@ module sbr_accum
   // Lanes
   // ==========================================================================
 
+  if (CFG.STREAMS == 1) begin : g_one_port
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic stream_unused;
+    assign stream_unused = take_stream[0];
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign take_data = row_data[0];
+  end else begin : g_port_mux
+    assign take_data = row_data[take_stream];
+  end
+
   sbr_accum_lanes #(
       .CFG(CFG)
   ) u_lanes (
@@ -164,7 +183,7 @@ module sbr_accum
       .rst_n      (rst_n),
       .take_issue (take_issue),
       .take_high  (take_high),
-      .row_data   (row_data),
+      .row_data   (take_data),
       .i_valid    (i_valid),
       .m_valid    (m_valid),
       .d_valid    (d_valid),

@@ -17,15 +17,16 @@ module sbr_accum_ctrl
     input logic       rst_n,
     input logic [1:0] phase,
 
-    // Payload rows
-    input  logic row_valid,
-    output logic row_ready,
-    input  logic row_last,
-    input  logic row_pad,
-    input  logic row_frame_err,
-    input  logic row_high,
-    input  logic row_entry_last,
-    output logic packet_retire,
+    // Payload rows of every stream
+    input  logic row_valid     [CFG.STREAMS],
+    output logic row_ready     [CFG.STREAMS],
+    input  logic row_last      [CFG.STREAMS],
+    input  logic row_pad       [CFG.STREAMS],
+    input  logic row_frame_err [CFG.STREAMS],
+    input  logic row_high      [CFG.STREAMS],
+    input  logic row_entry_last[CFG.STREAMS],
+    input  logic row_whole     [CFG.STREAMS],
+    output logic packet_retire [CFG.STREAMS],
 
     // Header decisions
     input logic                  dec_valid,
@@ -35,12 +36,14 @@ module sbr_accum_ctrl
     // Buffer read-modify-write addresses
     output logic      rmw_rd_valid,
     output buf_addr_t rmw_rd_addr,
+    output logic      rmw_rd_low_only,
     output logic      rmw_wr_valid,
     output buf_addr_t rmw_wr_addr,
 
     // Buffer parking reads and result read offsets
     output logic            rep_rd_valid,
     output buf_addr_t       rep_rd_addr,
+    output logic            rep_rd_low_only,
     output logic      [1:0] rep_offset_held,
     output logic            rep_offset_want,
     input  logic      [1:0] bld_offset_held,
@@ -51,23 +54,24 @@ module sbr_accum_ctrl
     output replay_end_t rend,
 
     // Lane control and status
-    output logic                             take_issue,
-    output logic                             take_high,
-    output logic                             i_valid,
-    output logic                             m_valid,
-    output logic                             d_valid,
-    output red_op_e                          d_opcode,
-    output dtype_e                           d_dtype,
-    output logic                             d_overwrite,
-    output logic                             d_forward,
-    output logic                             d_pad,
-    output logic                             d_replay,
-    output logic                             d_park_late,
-    input  logic    [CFG.STREAM_BITS/16-1:0] x_sbe,
-    input  logic    [CFG.STREAM_BITS/16-1:0] x_ded,
-    input  logic    [CFG.STREAM_BITS/16-1:0] x_park_sbe,
-    input  logic    [CFG.STREAM_BITS/16-1:0] x_park_ded,
-    input  logic    [CFG.STREAM_BITS/16-1:0] w_poison,
+    output logic                        take_issue,
+    output logic    [     STREAM_W-1:0] take_stream,
+    output logic                        take_high,
+    output logic                        i_valid,
+    output logic                        m_valid,
+    output logic                        d_valid,
+    output red_op_e                     d_opcode,
+    output dtype_e                      d_dtype,
+    output logic                        d_overwrite,
+    output logic                        d_forward,
+    output logic                        d_pad,
+    output logic                        d_replay,
+    output logic                        d_park_late,
+    input  logic    [dp_lanes(CFG)-1:0] x_sbe,
+    input  logic    [dp_lanes(CFG)-1:0] x_ded,
+    input  logic    [dp_lanes(CFG)-1:0] x_park_sbe,
+    input  logic    [dp_lanes(CFG)-1:0] x_park_ded,
+    input  logic    [dp_lanes(CFG)-1:0] w_poison,
 
     // Completions, poison and events
     output logic      pend_valid,
@@ -114,6 +118,7 @@ module sbr_accum_ctrl
     logic              last;
     logic              pad;
     logic              frame_err;
+    logic              low_only;
     logic              forward;
     logic              replay;
     logic              park_late;
@@ -144,6 +149,9 @@ module sbr_accum_ctrl
   logic      [SLOT_W-1:0] head_park_slot;
   logic                   hold;
   logic                   take_last;
+  logic                   take_pad;
+  logic                   take_frame_err;
+  logic                   take_low_only;
   logic                   first_issue;
   logic                   bound_late;
   logic                   cur_park_clear;
@@ -161,9 +169,11 @@ module sbr_accum_ctrl
       .row_valid      (row_valid),
       .row_ready      (row_ready),
       .row_last       (row_last),
+      .row_pad        (row_pad),
       .row_frame_err  (row_frame_err),
       .row_high       (row_high),
       .row_entry_last (row_entry_last),
+      .row_whole      (row_whole),
       .packet_retire  (packet_retire),
       .dec_valid      (dec_valid),
       .dec            (dec),
@@ -174,14 +184,19 @@ module sbr_accum_ctrl
       .head_park_slot (head_park_slot),
       .hold           (hold),
       .take_issue     (take_issue),
+      .take_stream    (take_stream),
       .take_high      (take_high),
       .take_last      (take_last),
+      .take_pad       (take_pad),
+      .take_frame_err (take_frame_err),
+      .take_low_only  (take_low_only),
       .first_issue    (first_issue),
       .bound_late     (bound_late),
       .cur_park_clear (cur_park_clear),
       .head_park_clear(head_park_clear),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_offset_held(rep_offset_held),
       .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held),
@@ -275,8 +290,9 @@ module sbr_accum_ctrl
         // A row that ends a badly framed packet is written poisoned like a
         // padded row, so a completion that races the framing abort still
         // reads it as uncorrectable.
-        ctl_i.pad       <= !cur.replay && (row_pad || row_frame_err);
-        ctl_i.frame_err <= !cur.replay && row_frame_err;
+        ctl_i.pad       <= take_pad;
+        ctl_i.frame_err <= take_frame_err;
+        ctl_i.low_only  <= take_low_only;
         ctl_i.forward   <= 1'b0;
         ctl_i.replay    <= cur.replay;
         ctl_i.park_late <= bound_late;
@@ -294,6 +310,7 @@ module sbr_accum_ctrl
 
   always_comb begin
     rmw_rd_valid     = ctl_i.valid;
+    rmw_rd_low_only  = ctl_i.valid && ctl_i.low_only;
     rmw_rd_addr      = '0;
     rmw_rd_addr.slot = ctl_i.slot;
     rmw_rd_addr.row  = ctl_i.row;

@@ -11,9 +11,9 @@ module sbr_accum_lanes
     input logic rst_n,
 
     // Row taken for issue
-    input logic                       take_issue,
-    input logic                       take_high,
-    input logic [CFG.STREAM_BITS-1:0] row_data,
+    input logic                    take_issue,
+    input logic                    take_high,
+    input logic [dp_bits(CFG)-1:0] row_data,
 
     // Issue and macro stages
     input logic i_valid,
@@ -30,29 +30,30 @@ module sbr_accum_lanes
     input logic    d_park_late,
 
     // Lane input stage, from the buffer's output flops
-    input logic [CFG.STREAM_BITS/16*WORD_W-1:0] rd_data,
-    input logic [       CFG.STREAM_BITS/16-1:0] rd_ded,
+    input logic [dp_lanes(CFG)*WORD_W-1:0] rd_data,
+    input logic [       dp_lanes(CFG)-1:0] rd_ded,
 
     // Parked words, from the buffer's output flops one or two cycles early
-    input  logic [CFG.STREAM_BITS/16*WORD_W-1:0] park_data,
-    input  logic [       CFG.STREAM_BITS/16-1:0] park_sbe,
-    input  logic [       CFG.STREAM_BITS/16-1:0] park_ded,
-    output logic [       CFG.STREAM_BITS/16-1:0] x_park_sbe,
-    output logic [       CFG.STREAM_BITS/16-1:0] x_park_ded,
+    input  logic [dp_lanes(CFG)*WORD_W-1:0] park_data,
+    input  logic [       dp_lanes(CFG)-1:0] park_sbe,
+    input  logic [       dp_lanes(CFG)-1:0] park_ded,
+    output logic [       dp_lanes(CFG)-1:0] x_park_sbe,
+    output logic [       dp_lanes(CFG)-1:0] x_park_ded,
 
     // Lane output, written to the buffer
-    output logic                                 w_valid,
-    output logic [CFG.STREAM_BITS/16*WORD_W-1:0] w_data,
-    output logic [       CFG.STREAM_BITS/16-1:0] w_poison
+    output logic                            w_valid,
+    output logic [dp_lanes(CFG)*WORD_W-1:0] w_data,
+    output logic [       dp_lanes(CFG)-1:0] w_poison
 );
 
   // ==========================================================================
   // Sizes and constants
   // ==========================================================================
 
-  localparam int Lanes = lanes(CFG);
-  localparam int DataW = CFG.STREAM_BITS;
-  localparam int WideLanes = Lanes / 2;
+  localparam int Lanes = dp_lanes(CFG);
+  localparam int DataW = dp_bits(CFG);
+  localparam int RowLanes = lanes(CFG);
+  localparam int WideLanes = RowLanes / 2;
   localparam int HalfW = 16;
   localparam int ByteW = 8;
   localparam int CopyLanes = 2;
@@ -110,17 +111,22 @@ module sbr_accum_lanes
   assign byte_type  = is_fp8(d_dtype);
   assign idle_value = idle_operand(d_opcode, d_dtype, d_overwrite);
 
+  // At two streams lanes RowLanes and up hold the high row of a double row,
+  // whose 32-bit elements sit in the high half of the entry
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_operand
+    localparam int RowLane = lane % RowLanes;
+    localparam int WordBase = (lane / RowLanes) * CFG.STREAM_BITS + RowLane * WORD_W;
+
     logic [WORD_W-1:0] raw;
 
-    if (lane < WideLanes) begin : g_wide
+    if (RowLane < WideLanes) begin : g_wide
       always_comb begin
         if (byte_type) begin
           raw = WORD_W'(data_d[lane*ByteW+:ByteW]);
         end else if (half_type) begin
           raw = WORD_W'(data_d[lane*HalfW+:HalfW]);
         end else begin
-          raw = data_d[lane*WORD_W+:WORD_W];
+          raw = data_d[WordBase+:WORD_W];
         end
       end
     end else begin : g_upper

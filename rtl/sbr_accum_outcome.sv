@@ -16,33 +16,33 @@ module sbr_accum_outcome
     input logic rst_n,
 
     // Row at the lane input, with its packet fields
-    input logic                          x_valid,
-    input logic [            SLOT_W-1:0] x_slot,
-    input logic                          x_first,
-    input logic                          x_last,
-    input logic                          x_pad,
-    input logic                          x_frame_err,
-    input logic                          x_forward,
-    input logic                          x_replay,
-    input logic                          x_overwrite,
-    input logic [             GEN_W-1:0] x_gen,
-    input logic [           GROUP_W-1:0] x_group,
-    input logic [             SEQ_W-1:0] x_seq,
-    input logic [CFG.STREAM_BITS/16-1:0] x_sbe,
-    input logic [CFG.STREAM_BITS/16-1:0] x_ded,
-    input logic [CFG.STREAM_BITS/16-1:0] x_park_sbe,
-    input logic [CFG.STREAM_BITS/16-1:0] x_park_ded,
+    input logic                     x_valid,
+    input logic [       SLOT_W-1:0] x_slot,
+    input logic                     x_first,
+    input logic                     x_last,
+    input logic                     x_pad,
+    input logic                     x_frame_err,
+    input logic                     x_forward,
+    input logic                     x_replay,
+    input logic                     x_overwrite,
+    input logic [        GEN_W-1:0] x_gen,
+    input logic [      GROUP_W-1:0] x_group,
+    input logic [        SEQ_W-1:0] x_seq,
+    input logic [dp_lanes(CFG)-1:0] x_sbe,
+    input logic [dp_lanes(CFG)-1:0] x_ded,
+    input logic [dp_lanes(CFG)-1:0] x_park_sbe,
+    input logic [dp_lanes(CFG)-1:0] x_park_ded,
 
     // Row at the write, with its packet fields
-    input logic                               w_valid,
-    input logic                               w_first,
-    input logic                               w_last,
-    input logic                               w_frame_err,
-    input logic                               w_complete,
-    input logic      [            SLOT_W-1:0] w_slot,
-    input logic      [             GEN_W-1:0] w_gen,
-    input pkt_meta_t                          w_meta,
-    input logic      [CFG.STREAM_BITS/16-1:0] w_poison,
+    input logic                          w_valid,
+    input logic                          w_first,
+    input logic                          w_last,
+    input logic                          w_frame_err,
+    input logic                          w_complete,
+    input logic      [       SLOT_W-1:0] w_slot,
+    input logic      [        GEN_W-1:0] w_gen,
+    input pkt_meta_t                     w_meta,
+    input logic      [dp_lanes(CFG)-1:0] w_poison,
 
     // Room for every row between take and X
     output logic hold,
@@ -61,7 +61,7 @@ module sbr_accum_outcome
   // Sizes
   // ==========================================================================
 
-  localparam int Lanes = lanes(CFG);
+  localparam int Lanes = dp_lanes(CFG);
   localparam int FlagCountW = $clog2(2 * Lanes + 1);
   localparam int QueueDepth = 8;
   localparam int QueueCountW = $clog2(QueueDepth + 1);

@@ -14,14 +14,16 @@ module sbr_accum_take
     input logic       rst_n,
     input logic [1:0] phase,
 
-    // Payload rows
-    input  logic row_valid,
-    output logic row_ready,
-    input  logic row_last,
-    input  logic row_frame_err,
-    input  logic row_high,
-    input  logic row_entry_last,
-    output logic packet_retire,
+    // Payload rows of every stream
+    input  logic row_valid     [CFG.STREAMS],
+    output logic row_ready     [CFG.STREAMS],
+    input  logic row_last      [CFG.STREAMS],
+    input  logic row_pad       [CFG.STREAMS],
+    input  logic row_frame_err [CFG.STREAMS],
+    input  logic row_high      [CFG.STREAMS],
+    input  logic row_entry_last[CFG.STREAMS],
+    input  logic row_whole     [CFG.STREAMS],
+    output logic packet_retire [CFG.STREAMS],
 
     // Header decisions
     input logic                  dec_valid,
@@ -29,16 +31,20 @@ module sbr_accum_take
     input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
 
     // Current decision and its take
-    output logic                   cur_valid,
-    output decision_t              cur,
-    output logic      [ ROW_W-1:0] cur_row,
-    output logic      [SLOT_W-1:0] head_park_slot,
-    input  logic                   hold,
-    output logic                   take_issue,
-    output logic                   take_high,
-    output logic                   take_last,
-    output logic                   first_issue,
-    output logic                   bound_late,
+    output logic                     cur_valid,
+    output decision_t                cur,
+    output logic      [   ROW_W-1:0] cur_row,
+    output logic      [  SLOT_W-1:0] head_park_slot,
+    input  logic                     hold,
+    output logic                     take_issue,
+    output logic      [STREAM_W-1:0] take_stream,
+    output logic                     take_high,
+    output logic                     take_last,
+    output logic                     take_pad,
+    output logic                     take_frame_err,
+    output logic                     take_low_only,
+    output logic                     first_issue,
+    output logic                     bound_late,
 
     // Parking slots clear of rows still to be written
     input logic cur_park_clear,
@@ -47,6 +53,7 @@ module sbr_accum_take
     // Buffer parking reads and result read offsets
     output logic            rep_rd_valid,
     output buf_addr_t       rep_rd_addr,
+    output logic            rep_rd_low_only,
     output logic      [1:0] rep_offset_held,
     output logic            rep_offset_want,
     input  logic      [1:0] bld_offset_held,
@@ -68,34 +75,113 @@ module sbr_accum_take
   localparam int RendW = $bits(replay_end_t);
 
   // ==========================================================================
-  // Decision queue
+  // Decision queues
   // ==========================================================================
 
-  logic                      dec_full;
-  logic                      dec_empty;
-  logic                      dec_push;
-  logic                      dec_pop;
-  logic                      dec_bypass;
-  logic      [     DecW-1:0] dec_head_bits;
-  decision_t                 dec_head;
-  logic      [DecCountW-1:0] dec_count;
+  // One queue in issue order at one stream. At two streams each stream and
+  // the replays have their own, and the oldest decision that is ready starts.
+  logic                     load;
+  logic                     dec_empty;
+  logic                     dec_pop;
+  logic                     dec_bypass;
+  decision_t                dec_head;
+  decision_t                dec_next;
+  logic                     head_valid;
+  logic      [STREAM_W-1:0] port;
 
-  sbr_fifo_1r1w #(
-      .WIDTH(DecW),
-      .DEPTH(DEC_QUEUE_DEPTH)
-  ) u_dec_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (dec_push),
-      .wdata(dec),
-      .full (dec_full),
-      .pop  (dec_pop),
-      .rdata(dec_head_bits),
-      .empty(dec_empty),
-      .count(dec_count)
-  );
+  if (CFG.STREAMS == 1) begin : g_one_queue
+    logic                 dec_full;
+    logic                 dec_push;
+    logic [DecCountW-1:0] dec_count;
+    logic [     DecW-1:0] dec_head_bits;
 
-  assign dec_head = decision_t'(dec_head_bits);
+    assign dec_push = dec_valid && !dec_bypass;
+
+    sbr_fifo_1r1w #(
+        .WIDTH(DecW),
+        .DEPTH(DEC_QUEUE_DEPTH)
+    ) u_dec_fifo (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (dec_push),
+        .wdata(dec),
+        .full (dec_full),
+        .pop  (dec_pop),
+        .rdata(dec_head_bits),
+        .empty(dec_empty),
+        .count(dec_count)
+    );
+
+    assign dec_head   = decision_t'(dec_head_bits);
+    assign dec_bypass = load && dec_empty && dec_valid;
+    assign dec_next   = dec_empty ? dec : dec_head;
+    assign head_valid = !dec_empty;
+
+    // Whole packets matter only to the two-stream pick
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic whole_unused;
+    assign whole_unused = row_whole[0];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+    /* verilator lint_off SYNCASYNCNET */
+    a_decision_never_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> !dec_full);
+    /* verilator lint_on SYNCASYNCNET */
+`endif
+  end else begin : g_stream_queues
+    logic      next_valid;
+    logic      replay_next;
+    decision_t replay_head;
+    logic      port_busy   [CFG.STREAMS];
+
+    always_comb begin
+      for (int s = 0; s < CFG.STREAMS; s++) begin
+        port_busy[s] = cur_valid && !cur.replay && (32'(port) == s);
+      end
+    end
+
+    sbr_accum_dispatch #(
+        .CFG       (CFG),
+        .decision_t(decision_t)
+    ) u_dispatch (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .dec_valid  (dec_valid),
+        .dec        (dec),
+        .slot_gen   (slot_gen),
+        .row_whole  (row_whole),
+        .port_busy  (port_busy),
+        .next_valid (next_valid),
+        .next       (dec_next),
+        .next_pop   (dec_pop),
+        .replay_next(replay_next),
+        .replay_head(replay_head)
+    );
+
+    // The replay reader looks at the replay head only while it is the pick
+    assign dec_empty  = !next_valid;
+    assign dec_bypass = 1'b0;
+    assign dec_head   = replay_head;
+    assign head_valid = replay_next;
+  end
+
+  // The take counts datapath rows, so the last row is converted once
+  logic      cur_low_last;
+  decision_t head_dp;
+  decision_t next_dp;
+  logic      head_low_last;
+  logic      next_low_last;
+
+  always_comb begin
+    head_dp          = dec_head;
+    head_dp.last_row = dp_last_row(CFG, dec_head.last_row);
+    next_dp          = dec_next;
+    next_dp.last_row = dp_last_row(CFG, dec_next.last_row);
+    head_low_last    = (CFG.STREAMS > 1) && !dec_head.last_row[0];
+    next_low_last    = (CFG.STREAMS > 1) && !dec_next.last_row[0];
+  end
+
   assign head_park_slot = dec_head.park_slot;
 
   // ==========================================================================
@@ -116,11 +202,13 @@ module sbr_accum_take
   logic             take;
   logic             rep_finish;
   logic             finish;
-  logic             load;
   logic             bound_valid;
   logic [  IdW-1:0] bound_id;
   logic [ROW_W-1:0] bound_row;
   logic             bound_match;
+  logic             port_valid;
+  logic             port_last;
+  logic             port_take;
 
   assign gen_match = (slot_gen[cur.slot[SlotBits-1:0]] == cur.gen);
   assign phase_due = (cur_row[1:0] == phase + 2'd1);
@@ -129,8 +217,22 @@ module sbr_accum_take
   // The generation compare gates only the issue, never row_ready, so the
   // 1,024-way generation mux stays off the ingress handshake. A row of a
   // packet that went stale still waits for its phase before it is dropped.
-  assign row_ready = cur_valid && !cur.replay && (discard || (phase_due && !hold));
-  assign row_take = row_valid && row_ready;
+  assign port = (CFG.STREAMS > 1) ? cur.stream : '0;
+  assign port_valid = row_valid[port];
+  assign port_last = row_last[port];
+  assign port_take = cur_valid && !cur.replay && (discard || (phase_due && !hold));
+  assign row_take = port_valid && port_take;
+
+  always_comb begin
+    for (int s = 0; s < CFG.STREAMS; s++) begin
+      row_ready[s] = port_take && (32'(port) == s);
+    end
+  end
+
+  assign take_stream = port;
+  assign take_pad = !cur.replay && (row_pad[port] || row_frame_err[port]);
+  assign take_frame_err = !cur.replay && row_frame_err[port];
+  assign take_low_only = cur_low_last && (cur_row == cur.last_row);
 
   // A replay takes its own rows, each only with the parking row prefetched
   // for exactly this take. It ends at once when refused or stale, and a
@@ -140,35 +242,31 @@ module sbr_accum_take
   assign rep_finish = cur_valid && cur.replay && (discard || (rep_take && take_last));
 
   assign take = row_take || rep_take;
-  assign take_last = cur.replay ? (cur_row == cur.last_row) : row_last;
+  assign take_last = cur.replay ? (cur_row == cur.last_row) : port_last;
   assign take_issue = take && !discard && gen_match;
-  assign take_high = row_high && !cur.replay;
+  assign take_high = row_high[port] && !cur.replay;
   assign first_issue = take_issue && (cur_row == '0);
-  assign finish = (row_take && row_last) || rep_finish;
+  assign finish = (row_take && port_last) || rep_finish;
 
   assign load = !cur_valid || finish;
   assign dec_pop = load && !dec_empty;
-  assign dec_bypass = load && dec_empty && dec_valid;
-  assign dec_push = dec_valid && !dec_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_valid <= 1'b0;
-      cur       <= '0;
-      cur_id    <= '0;
-      cur_row   <= '0;
-      cur_stale <= 1'b0;
+      cur_valid    <= 1'b0;
+      cur          <= '0;
+      cur_id       <= '0;
+      cur_row      <= '0;
+      cur_stale    <= 1'b0;
+      cur_low_last <= 1'b0;
     end else if (load) begin
-      cur_valid <= !dec_empty || dec_valid;
+      cur_valid <= !dec_empty || dec_bypass;
       cur_row   <= '0;
       cur_stale <= 1'b0;
-      if (!dec_empty || dec_valid) begin
-        cur_id <= cur_id + 1'b1;
-      end
-      if (!dec_empty) begin
-        cur <= dec_head;
-      end else if (dec_valid) begin
-        cur <= dec;
+      if (!dec_empty || dec_bypass) begin
+        cur_id       <= cur_id + 1'b1;
+        cur          <= next_dp;
+        cur_low_last <= next_low_last;
       end
     end else begin
       if (take) begin
@@ -185,9 +283,13 @@ module sbr_accum_take
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      packet_retire <= 1'b0;
+      for (int s = 0; s < CFG.STREAMS; s++) begin
+        packet_retire[s] <= 1'b0;
+      end
     end else begin
-      packet_retire <= row_take && row_last;
+      for (int s = 0; s < CFG.STREAMS; s++) begin
+        packet_retire[s] <= row_take && port_last && (32'(port) == s);
+      end
     end
   end
 
@@ -209,9 +311,11 @@ module sbr_accum_take
       .cur_row        (cur_row),
       .cur_discard    (discard),
       .cur_park_clear (cur_park_clear),
-      .head_valid     (!dec_empty),
-      .head           (dec_head),
+      .cur_low_last   (cur_low_last),
+      .head_valid     (head_valid),
+      .head           (head_dp),
       .head_park_clear(head_park_clear),
+      .head_low_last  (head_low_last),
       .bound_valid    (bound_valid),
       .bound_id       (bound_id),
       .bound_row      (bound_row),
@@ -219,6 +323,7 @@ module sbr_accum_take
       .bound_taken    (rep_take),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_offset_held(rep_offset_held),
       .rep_offset_want(rep_offset_want),
       .bld_offset_held(bld_offset_held)
@@ -269,19 +374,19 @@ module sbr_accum_take
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Decisions held: queued plus the current one, split into headers and
-  // replays. A replay's credit is out until op issue pops its end.
-  logic [DecCountW:0] held;
+  // Replays held in the queues or the take, and replay credits still out
+  // until op issue pops the end
   logic [DecCountW:0] replays_held;
-  logic [DecCountW:0] headers_held;
   logic [DecCountW:0] replays_out;
   logic               dec_replay_in;
+  logic               high_taken;
+  logic               last_taken;
   logic               rend_pop;
 
-  assign held = (DecCountW + 1)'(dec_count) + (DecCountW + 1)'(cur_valid);
+  assign high_taken = row_take && row_high[port];
+  assign last_taken = row_take && port_last;
   assign dec_replay_in = dec_valid && dec.replay;
   assign rend_pop = rend_valid && rend_ready;
-  assign headers_held = held - replays_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,49 +398,67 @@ module sbr_accum_take
     end
   end
 
-  // FP8 rows alternate low and high halves of one beat; replay rows are
-  // whole parked rows and take no part
-  logic low_open;
-  logic high_due;
-
-  assign high_due = is_fp8(cur.dtype) && cur_row[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_open <= 1'b0;
-    end else if (row_take) begin
-      low_open <= !row_high && !row_last && is_fp8(cur.dtype);
-    end
-  end
-
   /* verilator lint_off SYNCASYNCNET */
-  a_decision_never_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> !dec_full);
+  if (CFG.STREAMS == 1) begin : g_one_stream_checks
+    // Decisions held: queued plus the current one, less the replays
+    logic [DecCountW:0] held;
+    logic [DecCountW:0] headers_held;
 
-  a_header_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(headers_held) <= PACKET_CREDITS);
+    assign held = (DecCountW + 1)'(g_one_queue.dec_count) + (DecCountW + 1)'(cur_valid);
+    assign headers_held = held - replays_held;
+
+    // FP8 rows alternate low and high halves of one beat; replay rows are
+    // whole parked rows and take no part
+    logic low_open;
+    logic high_due;
+
+    assign high_due = is_fp8(cur.dtype) && cur_row[0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_open <= 1'b0;
+      end else if (row_take) begin
+        low_open <= !row_high[port] && !port_last && is_fp8(cur.dtype);
+      end
+    end
+
+    a_header_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(headers_held) <= PACKET_CREDITS);
+
+    a_high_after_low :
+    assert property (@(posedge clk) disable iff (!rst_n) high_taken |-> low_open);
+
+    a_low_then_high :
+    assert property (@(posedge clk) disable iff (!rst_n) row_take && low_open |-> row_high[port]);
+
+    a_high_on_odd_row :
+    assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_high[port] == high_due);
+  end else begin : g_stream_checks
+    // Every row of a started packet is already in its stream's queue
+    a_whole_packet_rows :
+    assert property (@(posedge clk) disable iff (!rst_n) cur_valid && !cur.replay |-> port_valid);
+
+    a_one_entry_per_double_row :
+    assert property (@(posedge clk) disable iff (!rst_n) !high_taken);
+
+    a_rows_on_own_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_take |-> row_ready[port] && !row_ready[CFG.STREAMS-1-32'(port)]);
+  end
 
   a_replay_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(replays_out) <= REPLAY_CREDITS);
 
   a_rows_per_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_take |-> row_last == (cur_row == cur.last_row));
+      row_take |-> port_last == (cur_row == cur.last_row));
 
   a_frame_err_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_frame_err |-> row_last);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_take && row_frame_err[port] |-> port_last);
 
   a_last_row_from_last_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_last |-> row_entry_last);
-
-  a_high_after_low :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take && row_high |-> low_open);
-
-  a_low_then_high :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take && low_open |-> row_high);
-
-  a_high_on_odd_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_high == high_due);
+  assert property (@(posedge clk) disable iff (!rst_n) last_taken |-> row_entry_last[port]);
 
   // Replays: one end per decision, pushed as it leaves
   a_replay_end_on_leave :
@@ -350,7 +473,7 @@ module sbr_accum_take
 
   a_replay_rows_own :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cur_valid && cur.replay |-> !row_ready && !row_take);
+      cur_valid && cur.replay |-> !port_take && !row_take);
 
   a_replay_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,10 +21,12 @@ module sbr_replay_read
     input logic      [ROW_W-1:0] cur_row,
     input logic                  cur_discard,
     input logic                  cur_park_clear,
+    input logic                  cur_low_last,
     input logic                  head_valid,
     input decision_t             head,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  head_park_clear,
+    input logic                  head_low_last,
 
     // Prefetch due at its take this cycle
     output logic             bound_valid,
@@ -36,6 +38,7 @@ module sbr_replay_read
     // Buffer parking read
     output logic      rep_rd_valid,
     output buf_addr_t rep_rd_addr,
+    output logic      rep_rd_low_only,
 
     // Result read offsets
     output logic [1:0] rep_offset_held,
@@ -65,6 +68,7 @@ module sbr_replay_read
     logic [ID_W-1:0]   id;
     logic [ROW_W-1:0]  row;
     logic              late;
+    logic              low_only;
     logic [SLOT_W-1:0] slot;
   } fetch_t;
 
@@ -148,6 +152,7 @@ module sbr_replay_read
   logic                ahead_done;
   logic   [ ROW_W-1:0] cand_last;
   logic   [SLOT_W-1:0] cand_slot;
+  logic                cand_low_only;
   logic                aligned;
   logic                insert;
   logic                slip;
@@ -194,6 +199,7 @@ module sbr_replay_read
   assign cand_ok = on_cur ? cur_open && cur_park_clear : on_head && head_open && head_park_clear;
   assign cand_slot = on_cur ? cur.park_slot : head.park_slot;
   assign cand_last = on_cur ? cur.last_row : head.last_row;
+  assign cand_low_only = (cand_row == cand_last) && (on_cur ? cur_low_last : head_low_last);
 
   // The row's bank must be the one read at the next cycle's offset
   assign aligned = (cand_row[1:0] == phase + lead + 2'd1);
@@ -211,12 +217,13 @@ module sbr_replay_read
   fetch_t fetch_in;
 
   always_comb begin
-    fetch_in       = '0;
-    fetch_in.valid = insert;
-    fetch_in.id    = cand_id;
-    fetch_in.row   = cand_row;
-    fetch_in.late  = late;
-    fetch_in.slot  = cand_slot;
+    fetch_in          = '0;
+    fetch_in.valid    = insert;
+    fetch_in.id       = cand_id;
+    fetch_in.row      = cand_row;
+    fetch_in.late     = late;
+    fetch_in.low_only = cand_low_only;
+    fetch_in.slot     = cand_slot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,6 +257,7 @@ module sbr_replay_read
     rep_rd_addr      = '0;
     rep_rd_addr.slot = read_q.slot;
     rep_rd_addr.row  = read_q.row;
+    rep_rd_low_only  = read_q.valid && read_q.low_only;
   end
 
   // ==========================================================================

@@ -56,6 +56,7 @@ module sbr_top
 
   localparam int Lanes = lanes(CFG);
   localparam int DataW = CFG.STREAM_BITS;
+  localparam int RowW = dp_bits(CFG);
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int SumW = Lanes * WORD_W;
 
@@ -92,15 +93,16 @@ module sbr_top
   logic                           hdr_valid;
   logic                           hdr_ready;
   hdr_req_t                       hdr_req;
-  logic                           row_valid;
-  logic                           row_ready;
-  logic         [      DataW-1:0] row_data;
-  logic                           row_last;
-  logic                           row_pad;
-  logic                           row_frame_err;
-  logic                           row_high;
-  logic                           row_entry_last;
-  logic                           packet_retire;
+  logic                           row_valid               [CFG.STREAMS];
+  logic                           row_ready               [CFG.STREAMS];
+  logic         [       RowW-1:0] row_data                [CFG.STREAMS];
+  logic                           row_last                [CFG.STREAMS];
+  logic                           row_pad                 [CFG.STREAMS];
+  logic                           row_frame_err           [CFG.STREAMS];
+  logic                           row_high                [CFG.STREAMS];
+  logic                           row_entry_last          [CFG.STREAMS];
+  logic                           row_whole               [CFG.STREAMS];
+  logic                           packet_retire           [CFG.STREAMS];
   logic         [  BARRIER_W-1:0] hdr_accepted_count;
   logic         [  BARRIER_W-1:0] hdr_taken_count;
 
@@ -200,6 +202,7 @@ module sbr_top
   logic         [            1:0] phase;
   logic                           rmw_rd_valid;
   buf_addr_t                      rmw_rd_addr;
+  logic                           rmw_rd_low_only;
   logic         [       SumW-1:0] rmw_rd_data;
   logic         [      Lanes-1:0] rmw_rd_sbe;
   logic         [      Lanes-1:0] rmw_rd_ded;
@@ -214,6 +217,7 @@ module sbr_top
   logic         [      Lanes-1:0] res_rd_ded;
   logic                           rep_rd_valid;
   buf_addr_t                      rep_rd_addr;
+  logic                           rep_rd_low_only;
   logic         [       SumW-1:0] rep_rd_data;
   logic         [      Lanes-1:0] rep_rd_sbe;
   logic         [      Lanes-1:0] rep_rd_ded;
@@ -310,15 +314,15 @@ module sbr_top
       .hdr_valid         (hdr_valid),
       .hdr_ready         (hdr_ready),
       .hdr               (hdr_req),
-      .row_valid         (row_valid),
-      .row_ready         (row_ready),
-      .row_data          (row_data),
-      .row_last          (row_last),
-      .row_pad           (row_pad),
-      .row_frame_err     (row_frame_err),
-      .row_high          (row_high),
-      .row_entry_last    (row_entry_last),
-      .packet_retire     (packet_retire),
+      .row_valid         (row_valid[0]),
+      .row_ready         (row_ready[0]),
+      .row_data          (row_data[0]),
+      .row_last          (row_last[0]),
+      .row_pad           (row_pad[0]),
+      .row_frame_err     (row_frame_err[0]),
+      .row_high          (row_high[0]),
+      .row_entry_last    (row_entry_last[0]),
+      .packet_retire     (packet_retire[0]),
       .evt_valid         (evt_valid[EvIngress]),
       .evt               (evt[EvIngress]),
       .hdr_accepted_count(hdr_accepted_count),
@@ -574,12 +578,14 @@ module sbr_top
       .row_frame_err  (row_frame_err),
       .row_high       (row_high),
       .row_entry_last (row_entry_last),
+      .row_whole      (row_whole),
       .packet_retire  (packet_retire),
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_low_only(rmw_rd_low_only),
       .rmw_rd_data    (rmw_rd_data),
       .rmw_rd_sbe     (rmw_rd_sbe),
       .rmw_rd_ded     (rmw_rd_ded),
@@ -599,6 +605,7 @@ module sbr_top
       .rend           (rend),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_rd_data    (rep_rd_data),
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),

@@ -110,9 +110,27 @@ module sbr_accum_tb
   logic      [       CFG.STREAM_BITS/16-1:0] res_rd_sbe;
   logic      [       CFG.STREAM_BITS/16-1:0] res_rd_ded;
   logic                                      inject_used;
+  // The one-stream buffer has no unused high rows
+  logic                                      rmw_low_only;
+  logic                                      rep_low_only;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign res_rd_addr = '{slot: res_rd_slot, row: res_rd_row};
+
+  // One row port
+  logic                       port_valid [1];
+  logic                       port_ready [1];
+  logic [CFG.STREAM_BITS-1:0] port_data  [1];
+  logic                       port_last  [1];
+  logic                       port_zero  [1];
+  logic                       port_retire[1];
+
+  assign port_valid[0] = row_valid;
+  assign port_data[0]  = row_data;
+  assign port_last[0]  = row_last;
+  assign port_zero[0]  = 1'b0;
+  assign row_ready     = port_ready[0];
+  assign packet_retire = port_retire[0];
 
   sbr_accum #(
       .CFG(CFG)
@@ -120,20 +138,22 @@ module sbr_accum_tb
       .clk            (clk),
       .rst_n          (core_rst_n),
       .phase          (phase),
-      .row_valid      (row_valid),
-      .row_ready      (row_ready),
-      .row_data       (row_data),
-      .row_last       (row_last),
-      .row_pad        (1'b0),
-      .row_frame_err  (1'b0),
-      .row_high       (1'b0),
-      .row_entry_last (row_last),
-      .packet_retire  (packet_retire),
+      .row_valid      (port_valid),
+      .row_ready      (port_ready),
+      .row_data       (port_data),
+      .row_last       (port_last),
+      .row_pad        (port_zero),
+      .row_frame_err  (port_zero),
+      .row_high       (port_zero),
+      .row_entry_last (port_last),
+      .row_whole      (port_zero),
+      .packet_retire  (port_retire),
       .dec_valid      (dec_valid && core_rst_n),
       .dec            (dec),
       .slot_gen       (slot_gen),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_low_only(rmw_low_only),
       .rmw_rd_data    (rmw_rd_data),
       .rmw_rd_sbe     (rmw_rd_sbe),
       .rmw_rd_ded     (rmw_rd_ded),
@@ -143,6 +163,7 @@ module sbr_accum_tb
       .rmw_wr_poison  (rmw_wr_poison),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_low_only),
       .rep_rd_data    (rep_rd_data),
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),

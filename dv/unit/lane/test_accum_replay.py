@@ -146,7 +146,7 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2, rate=0.5, cred
             pends.append(dut.pend_slot.value.to_unsigned())
         retired += int(dut.packet_retire.value)
         headers_out -= int(dut.packet_retire.value)
-        held_most = max(held_most, dut.u_accum.u_ctrl.u_take.dec_count.value.to_unsigned())
+        held_most = max(held_most, dut.u_accum.u_ctrl.u_take.g_one_queue.dec_count.value.to_unsigned())
         assert dut.poison_valid.value == 0, f"cycle {cycle}: poison op"
         busy = pending or rows or dut.rep_rd_valid.value == 1
         idle = 0 if busy else idle + 1
@@ -374,7 +374,7 @@ def test_accum_replay():
         sources=[rtl / f"{name}.sv" for name in (
             "sbr_pkg", "sbr_ram_1p", "sbr_ram_1r1w", "sbr_fifo", "sbr_fifo_1r1w",
             "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_secded_enc", "sbr_secded_dec",
-            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_take", "sbr_accum_outcome",
+            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_dispatch", "sbr_accum_take", "sbr_accum_outcome",
             "sbr_accum_ctrl", "sbr_accum",
             "sbr_agg_buffer")] + [here / "sbr_accum_tb.sv"],
         hdl_toplevel="sbr_accum_tb",
