@@ -32,13 +32,16 @@ module sbr_accum_buffer_model
     output logic      [       dp_lanes(CFG)-1:0] rep_rd_sbe,
     output logic      [       dp_lanes(CFG)-1:0] rep_rd_ded,
 
-    // Bench access, outside the bank schedule
-    input  logic                                 preset_valid,
-    input  buf_addr_t                            preset_addr,
-    input  logic      [       dp_lanes(CFG)-1:0] preset_poison,
-    input  buf_addr_t                            peek_addr,
-    output logic      [dp_lanes(CFG)*WORD_W-1:0] peek_data,
-    output logic      [       dp_lanes(CFG)-1:0] peek_poison
+    // Result reads, on any bank
+    input  logic                                 res_rd_valid,
+    input  buf_addr_t                            res_rd_addr,
+    output logic      [dp_lanes(CFG)*WORD_W-1:0] res_rd_data,
+    output logic      [       dp_lanes(CFG)-1:0] res_rd_ded,
+
+    // Poison preset, outside the bank schedule
+    input logic                          preset_valid,
+    input buf_addr_t                     preset_addr,
+    input logic      [dp_lanes(CFG)-1:0] preset_poison
 );
 
   // ==========================================================================
@@ -82,6 +85,9 @@ module sbr_accum_buffer_model
   logic      [Lanes-1:0] poison         [Words];
   access_t               rmw_q;
   access_t               rep_q;
+  access_t               res_q;
+  logic      [ SumW-1:0] res_word;
+  logic      [Lanes-1:0] res_flags;
   logic                  write_q;
   buf_addr_t             write_addr_q;
   logic      [ SumW-1:0] write_data_q;
@@ -104,6 +110,7 @@ module sbr_accum_buffer_model
   always_ff @(posedge clk) begin
     rmw_q          <= '{rmw_rd_valid, rmw_rd_addr.slot, rmw_rd_addr.row, rmw_rd_low_only};
     rep_q          <= '{rep_rd_valid, rep_rd_addr.slot, rep_rd_addr.row, rep_rd_low_only};
+    res_q          <= '{res_rd_valid, res_rd_addr.slot, res_rd_addr.row, 1'b0};
     write_q        <= rmw_wr_valid;
     write_addr_q   <= rmw_wr_addr;
     write_data_q   <= rmw_wr_data;
@@ -118,7 +125,13 @@ module sbr_accum_buffer_model
       rep_word  <= data[word_of(rep_q.slot, rep_q.row)];
       rep_flags <= used_flags(poison[word_of(rep_q.slot, rep_q.row)], rep_q.low_only);
     end
+    if (res_q.valid) begin
+      res_word  <= data[word_of(res_q.slot, res_q.row)];
+      res_flags <= poison[word_of(res_q.slot, res_q.row)];
+    end
     rmw_rd_data <= rmw_word;
+    res_rd_data <= res_word;
+    res_rd_ded  <= res_flags;
     rmw_rd_ded  <= rmw_flags;
     rep_rd_data <= rep_word;
     rep_rd_ded  <= rep_flags;
@@ -132,10 +145,8 @@ module sbr_accum_buffer_model
     end
   end
 
-  assign rmw_rd_sbe  = '0;
-  assign rep_rd_sbe  = '0;
-  assign peek_data   = data[word_of(peek_addr.slot, peek_addr.row)];
-  assign peek_poison = poison[word_of(peek_addr.slot, peek_addr.row)];
+  assign rmw_rd_sbe = '0;
+  assign rep_rd_sbe = '0;
 
   // ==========================================================================
   // Assertions

@@ -90,8 +90,10 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("dec_valid", "dec_accept", "dec_overwrite", "dec_complete", "dec_replay",
                  "dec_slot", "dec_last_row", "dec_park_slot", "dec_group", "row_valid",
-                 "row_data", "row_last", "res_rd_valid", "res_rd_slot", "res_rd_row",
-                 "bld_offset_held"):
+                 "row_data", "row_last", "row_whole", "res_rd_valid", "res_rd_slot",
+                 "res_rd_row", "bld_offset_held", "dec_stream", "dec_gen", "gen_set_valid",
+                 "gen_set_slot", "gen_set_value", "preset_valid", "preset_slot", "preset_row",
+                 "preset_poison"):
         getattr(dut, name).value = 0
     dut.dec_dtype.value = TYPE_BF16
     dut.rend_ready.value = 1
@@ -376,7 +378,7 @@ def test_accum_replay():
             "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_secded_enc", "sbr_secded_dec",
             "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_dispatch", "sbr_accum_take", "sbr_accum_outcome",
             "sbr_accum_ctrl", "sbr_accum",
-            "sbr_agg_buffer")] + [here / "sbr_accum_tb.sv"],
+            "sbr_agg_buffer")] + [here / "sbr_accum_buffer_model.sv", here / "sbr_accum_tb.sv"],
         hdl_toplevel="sbr_accum_tb",
         build_dir=build,
         defines={"SBR_STREAM_BITS": STREAM_BITS, "SBR_SLOTS": SLOTS},

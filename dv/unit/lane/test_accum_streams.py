@@ -20,6 +20,7 @@ DP_LANES = LANES * STREAMS
 DP_BITS = STREAM_BITS * STREAMS
 ROWS = 8192 // STREAM_BITS
 MASK32 = 0xFFFFFFFF
+READ_LATENCY = 3
 PACKET_CREDITS = 32
 REPLAY_CREDITS = 4
 TYPE_FP32, TYPE_BF16, TYPE_FP16 = 0, 1, 2
@@ -202,7 +203,8 @@ async def start(dut):
                  "dec_replay", "dec_slot", "dec_gen", "dec_last_row", "dec_park_slot",
                  "gen_set_valid", "gen_set_slot", "gen_set_value", "row_valid", "row_data",
                  "row_last", "row_whole", "preset_valid", "preset_slot", "preset_row",
-                 "preset_poison", "peek_slot", "peek_row"):
+                 "preset_poison", "res_rd_valid", "res_rd_slot", "res_rd_row", "dec_group",
+                 "bld_offset_held"):
         getattr(dut, name).value = 0
     dut.dec_dtype.value = TYPE_BF16
     dut.rend_ready.value = 1
@@ -320,11 +322,16 @@ class Bench:
             if slots is not None and slot not in slots:
                 continue
             await FallingEdge(dut.clk)
-            dut.peek_slot.value = slot
-            dut.peek_row.value = row // 2
+            dut.res_rd_valid.value = 1
+            dut.res_rd_slot.value = slot
+            dut.res_rd_row.value = row // 2
+            await FallingEdge(dut.clk)
+            dut.res_rd_valid.value = 0
+            for _ in range(READ_LATENCY - 1):
+                await RisingEdge(dut.clk)
             await ReadOnly()
-            data = dut.peek_data.value.to_unsigned()
-            poison = dut.peek_poison.value.to_unsigned()
+            data = dut.res_rd_data.value.to_unsigned()
+            poison = dut.res_rd_ded.value.to_unsigned()
             base = (row % 2) * LANES
             for lane in range(LANES):
                 got = (data >> (32 * (base + lane))) & MASK32
@@ -517,8 +524,9 @@ def test_accum_streams():
             "sbr_pkg", "sbr_ram_1p", "sbr_ram_1r1w", "sbr_fifo", "sbr_fifo_1r1w",
             "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_accum_lanes", "sbr_replay_read",
             "sbr_accum_dispatch", "sbr_accum_take", "sbr_accum_outcome", "sbr_accum_ctrl",
-            "sbr_accum")] + [here / "sbr_accum_buffer_model.sv", here / "sbr_accum_streams_tb.sv"],
-        hdl_toplevel="sbr_accum_streams_tb",
+            "sbr_accum", "sbr_secded_enc", "sbr_secded_dec", "sbr_agg_buffer")] +
+        [here / "sbr_accum_buffer_model.sv", here / "sbr_accum_tb.sv"],
+        hdl_toplevel="sbr_accum_tb",
         build_dir=build,
         defines={"SBR_STREAM_BITS": STREAM_BITS, "SBR_SLOTS": SLOTS, "SBR_STREAMS": STREAMS},
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
@@ -527,7 +535,7 @@ def test_accum_streams():
     )
     results = sim.test(
         test_module="test_accum_streams",
-        hdl_toplevel="sbr_accum_streams_tb",
+        hdl_toplevel="sbr_accum_tb",
         build_dir=build,
         test_dir=here,
         results_xml=str(build / "results.xml"),
