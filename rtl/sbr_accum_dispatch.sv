@@ -106,11 +106,12 @@ module sbr_accum_dispatch
   logic      [  Queues-1:0] full;
   logic      [  Queues-1:0] empty;
   logic      [  Queues-1:0] pick;
-  decision_t                body_head[        Queues];
-  key_t                     head_key [        Queues];
-  key_t                     keys     [        Queues] [MaxDepth];
-  logic      [MaxDepth-1:0] held     [        Queues];
-  park_key_t                park_keys[REPLAY_CREDITS];
+  decision_t                body_head [        Queues];
+  key_t                     head_key  [        Queues];
+  key_t                     keys      [        Queues] [MaxDepth];
+  logic      [MaxDepth-1:0] held      [        Queues];
+  park_key_t                park_keys [REPLAY_CREDITS];
+  park_key_t                park_head;
   key_t                     key_in;
 
   always_comb begin
@@ -149,6 +150,8 @@ module sbr_accum_dispatch
           };
         end
       end
+
+      assign park_head = park_keys[rd_ptr[ReplayPtrW-1:0]];
     end else begin : g_stream
       assign push[q] = dec_valid && !dec.replay && (32'(dec.stream) == q);
     end
@@ -210,24 +213,18 @@ module sbr_accum_dispatch
   // Each flag describes the head of the cycle before. A head that moved, or
   // a queue that was empty, is not known yet and holds every pick for one
   // cycle, so the compares never sit in front of the start mux.
-  logic      [Queues-1:0] known;
-  logic      [Queues-1:0] ready;
-  logic      [Queues-1:0] blocked;
-  logic      [Queues-1:0] older        [Queues];
-  logic      [Queues-1:0] waiting;
-  logic      [Queues-1:0] live;
+  logic [Queues-1:0] known;
+  logic [Queues-1:0] ready;
+  logic [Queues-1:0] blocked;
+  logic [Queues-1:0] older        [Queues];
+  logic [Queues-1:0] waiting;
+  logic [Queues-1:0] live;
 
   // Older waiting entries of the same live chunk in the other queues. A
   // replay also reads its parking slot, so it waits for an older park into
   // that slot, and a decision into a parking slot waits for an older replay
   // that reads it.
-  // Only the parking fields are searched here
-  /* verilator lint_off UNUSEDSIGNAL */
-  decision_t              replay_body;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                   park_waiting;
-
-  assign replay_body = body_head[ReplayQueue];
+  logic              park_waiting;
 
   always_comb begin
     waiting      = '0;
@@ -279,8 +276,8 @@ module sbr_accum_dispatch
                 keys[other][i].accept,
                 keys[other][i].slot,
                 keys[other][i].gen,
-                replay_body.park_slot,
-                replay_body.park_gen
+                park_head.slot,
+                park_head.gen
             ) && age_older(
                 keys[other][i].age, head_key[ReplayQueue].age
             )) begin
@@ -302,7 +299,7 @@ module sbr_accum_dispatch
       for (int q = 0; q < Queues; q++) begin
         known[q]   <= !empty[q] && !pop[q];
         blocked[q] <= head_key[q].accept && live[q] && waiting[q];
-        if (q == ReplayQueue && replay_body.park_valid && park_waiting) begin
+        if (q == ReplayQueue && park_head.valid && park_waiting) begin
           blocked[q] <= 1'b1;
         end
         if (q == ReplayQueue) begin
