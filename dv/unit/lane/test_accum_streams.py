@@ -445,6 +445,64 @@ async def replays_of_double_rows(dut):
     await bench.check(model, slots=set(chunks))
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def mixed_traffic_with_pauses(dut):
+    """Packets to shared slots and replay chains on both streams, with packets held for up to
+    150 cycles on either stream, so decisions pass each other wherever the rules allow."""
+    await start(dut)
+    rng = random.Random(SEED + 5)
+    bench = Bench(dut, rng, gap_choices=(1, 1, 2))
+    model = Model()
+    script = []
+    shapes = {slot: (rng.choice([TYPE_BF16, TYPE_FP16, TYPE_FP8_E4M3]), rng.randint(1, ROWS))
+              for slot in range(16)}
+    written = set()
+    pairs = [(32 + 2 * index, 33 + 2 * index) for index in range(16)]
+    checked_slots = set(range(16))
+    held = 0
+
+    def maybe_hold(packet):
+        nonlocal held
+        if rng.random() < 0.15:
+            packet.hold = True
+            held += 1
+            delay = rng.randint(20, 150)
+            script.append(dict(kind="call", call=lambda: release_later(bench, packet, delay)))
+
+    for round_index in range(80):
+        if rng.random() < 0.3:
+            chunk_slot, park_slot = pairs[round_index % len(pairs)]
+            rows = rng.randint(1, ROWS)
+            park = Packet(rng, rng.randrange(STREAMS), TYPE_BF16, rows)
+            fold = Packet(rng, rng.randrange(STREAMS), TYPE_BF16, rows)
+            script.append(header(park, park_slot))
+            maybe_hold(park)
+            script.append(header(fold, chunk_slot))
+            maybe_hold(fold)
+            script.append(replay(chunk_slot, park_slot, rows))
+            model.apply(park_slot, park, True)
+            model.apply(chunk_slot, fold, True)
+            model.replay(chunk_slot, park_slot, rows)
+            checked_slots.add(chunk_slot)
+            continue
+        for _ in range(rng.randint(2, 6)):
+            slot = rng.randrange(16)
+            dtype, rows = shapes[slot]
+            packet = Packet(rng, rng.randrange(STREAMS), dtype, rows)
+            overwrite = int(slot not in written)
+            written.add(slot)
+            script.append(header(packet, slot, overwrite=overwrite))
+            maybe_hold(packet)
+            model.apply(slot, packet, overwrite)
+    await bench.run(script, limit=60000)
+    assert held > 10, f"only {held} packets held"
+    headers = [sum(1 for item in script if item["kind"] == "dec" and not item["replay"] and
+                   item["stream"] == s) for s in range(STREAMS)]
+    assert [len(r) for r in bench.retired] == headers, "packet retires per stream"
+    checked = await bench.check(model, slots=checked_slots & {slot for slot, _ in model.rows})
+    dut._log.info("stream rows checked: %d, packets held: %d", checked, held)
+
+
 def release_later(bench, packet, delay):
     async def wait():
         for _ in range(delay):
@@ -542,4 +600,4 @@ def test_accum_streams():
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+19"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 5 and failed == 0
+    assert total == 6 and failed == 0
