@@ -225,6 +225,7 @@ module sbr_accum_dispatch
   // that slot, and a decision into a parking slot waits for an older replay
   // that reads it.
   logic              park_waiting;
+  key_t              last_key     [Queues];
 
   always_comb begin
     waiting      = '0;
@@ -268,7 +269,10 @@ module sbr_accum_dispatch
           end
         end
       end
-      live[q] = (slot_gen[head_key[q].slot[SlotBits-1:0]] == head_key[q].gen);
+      // A head seen last cycle is checked against its slot generation from
+      // the registered key, so the generation mux follows a flop; a new head
+      // counts as live until then.
+      live[q] = !known[q] || (slot_gen[last_key[q].slot[SlotBits-1:0]] == last_key[q].gen);
     end
     for (int other = 0; other < CFG.STREAMS; other++) begin
       for (int i = 0; i < PACKET_CREDITS; i++) begin
@@ -293,11 +297,13 @@ module sbr_accum_dispatch
       ready   <= '0;
       blocked <= '0;
       for (int q = 0; q < Queues; q++) begin
-        older[q] <= '0;
+        older[q]    <= '0;
+        last_key[q] <= '0;
       end
     end else begin
       for (int q = 0; q < Queues; q++) begin
-        known[q]   <= !empty[q] && !pop[q];
+        known[q]    <= !empty[q] && !pop[q];
+        last_key[q] <= head_key[q];
         blocked[q] <= head_key[q].accept && live[q] && waiting[q];
         if (q == ReplayQueue && park_head.valid && park_waiting) begin
           blocked[q] <= 1'b1;
