@@ -125,9 +125,13 @@ module sbr_accum_dispatch
   for (genvar q = 0; q < Queues; q++) begin : g_queue
     localparam int Depth = queue_depth(q);
 
-    logic [DecW-1:0] body_bits;
-    logic [PtrW-1:0] rd_ptr;
-    logic [PtrW-1:0] wr_ptr;
+    localparam int CountW = $clog2(Depth + 1);
+
+    logic [  DecW-1:0] body_bits;
+    logic [  PtrW-1:0] rd_ptr;
+    logic [  PtrW-1:0] wr_ptr;
+    logic [CountW-1:0] count;
+    key_t              head_reg;
 
     function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
       return (32'(ptr) == Depth - 1) ? '0 : ptr + 1'b1;
@@ -169,9 +173,7 @@ module sbr_accum_dispatch
         .pop  (pop[q]),
         .rdata(body_bits),
         .empty(empty[q]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count(count)
     );
 
     assign body_head[q] = decision_t'(body_bits);
@@ -179,9 +181,10 @@ module sbr_accum_dispatch
     // Keys of every waiting entry stay in flops for the same-chunk search
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rd_ptr  <= '0;
-        wr_ptr  <= '0;
-        held[q] <= '0;
+        rd_ptr   <= '0;
+        wr_ptr   <= '0;
+        held[q]  <= '0;
+        head_reg <= '0;
         for (int i = 0; i < MaxDepth; i++) begin
           keys[q][i] <= '0;
         end
@@ -193,6 +196,15 @@ module sbr_accum_dispatch
         if (pop[q]) begin
           rd_ptr <= next_ptr(rd_ptr);
         end
+
+        // The head key is kept in its own register, loaded as the head moves,
+        // so the search starts from a flop and not from the key mux
+        if (pop[q] && (32'(count) > 1)) begin
+          head_reg <= keys[q][next_ptr(rd_ptr)];
+        end else if (push[q] && (empty[q] || (pop[q] && (32'(count) == 1)))) begin
+          head_reg <= key_in;
+        end
+
         for (int i = 0; i < Depth; i++) begin
           if (push[q] && (32'(wr_ptr) == i)) begin
             held[q][i] <= 1'b1;
@@ -203,7 +215,14 @@ module sbr_accum_dispatch
       end
     end
 
-    assign head_key[q] = keys[q][rd_ptr];
+    assign head_key[q] = head_reg;
+
+`ifndef SYNTHESIS
+    /* verilator lint_off SYNCASYNCNET */
+    a_head_register :
+    assert property (@(posedge clk) disable iff (!rst_n) !empty[q] |-> head_reg == keys[q][rd_ptr]);
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end
 
   // ==========================================================================
