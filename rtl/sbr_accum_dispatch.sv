@@ -233,7 +233,6 @@ module sbr_accum_dispatch
   // a queue that was empty, is not known yet and holds every pick for one
   // cycle, so the compares never sit in front of the start mux.
   logic [Queues-1:0] known;
-  logic [Queues-1:0] ready;
   logic [Queues-1:0] blocked;
   logic [Queues-1:0] older        [Queues];
   logic [Queues-1:0] waiting;
@@ -313,7 +312,6 @@ module sbr_accum_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known   <= '0;
-      ready   <= '0;
       blocked <= '0;
       for (int q = 0; q < Queues; q++) begin
         older[q]    <= '0;
@@ -327,11 +325,6 @@ module sbr_accum_dispatch
         if (q == ReplayQueue && park_head.valid && park_waiting) begin
           blocked[q] <= 1'b1;
         end
-        if (q == ReplayQueue) begin
-          ready[q] <= 1'b1;
-        end else begin
-          ready[q] <= row_whole[q] && !port_busy[q];
-        end
         for (int r = 0; r < Queues; r++) begin
           older[q][r] <= age_older(head_key[q].age, head_key[r].age);
         end
@@ -343,8 +336,18 @@ module sbr_accum_dispatch
   // Oldest ready pick
   // ==========================================================================
 
+  // Whole packets are taken as they show, so a stream's next packet can start
+  // in the start right after its last one
+  logic [Queues-1:0] ready;
   logic [Queues-1:0] candidate;
   logic              settled;
+
+  always_comb begin
+    ready[ReplayQueue] = 1'b1;
+    for (int s = 0; s < CFG.STREAMS; s++) begin
+      ready[s] = row_whole[s] && !port_busy[s];
+    end
+  end
 
   always_comb begin
     settled = 1'b1;
@@ -387,11 +390,6 @@ module sbr_accum_dispatch
   logic passed_own_chunk;
   logic passed_park;
   key_t next_key;
-  logic whole_q          [CFG.STREAMS];
-
-  always_ff @(posedge clk) begin
-    whole_q <= row_whole;
-  end
 
   always_comb begin
     next_key         = '0;
@@ -449,7 +447,7 @@ module sbr_accum_dispatch
 
   a_start_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_pop && !next.replay |-> whole_q[next.stream]);
+      next_pop && !next.replay |-> row_whole[next.stream]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -153,48 +153,45 @@ def replay(slot, park_slot, rows, complete=1, gen=0):
 
 
 class Port:
-    """A stream's payload queue: entries arrive at a gap after their packet is released."""
+    """A stream's payload queue: entries arrive in packet order at a random gap, and a held
+    packet stops the arrivals behind it."""
 
     def __init__(self, rng, gap_choices):
         self.rng = rng
         self.gap_choices = gap_choices
         self.packets = deque()
-        self.arrived = 0
         self.next_arrival = None
 
     def add(self, packet):
         packet.hold = getattr(packet, "hold", False)
+        packet.arrived = 0
+        packet.taken = 0
         self.packets.append(packet)
 
     def step(self, cycle):
         """Moves arrivals on by one cycle."""
-        if not self.packets:
-            return
-        head = self.packets[0]
-        if head.hold:
+        filling = next((packet for packet in self.packets
+                        if packet.arrived < len(packet.entries)), None)
+        if filling is None or filling.hold:
             return
         if self.next_arrival is None:
             self.next_arrival = cycle + self.rng.choice(self.gap_choices)
-        if self.arrived < len(head.entries) and cycle >= self.next_arrival:
-            self.arrived += 1
+        if cycle >= self.next_arrival:
+            filling.arrived += 1
             self.next_arrival = cycle + self.rng.choice(self.gap_choices)
 
     def head(self):
-        if not self.packets or self.packets[0].hold or self.arrived == 0:
+        if not self.packets or self.packets[0].arrived == self.packets[0].taken:
             return None
         return self.packets[0]
 
     def whole(self):
-        return bool(self.packets) and not self.packets[0].hold and \
-            self.arrived == len(self.packets[0].entries)
+        return bool(self.packets) and self.packets[0].arrived == len(self.packets[0].entries)
 
     def take(self):
-        self.arrived -= 1
-        self.packets[0].taken = getattr(self.packets[0], "taken", 0) + 1
+        self.packets[0].taken += 1
         if self.packets[0].taken == len(self.packets[0].entries):
             self.packets.popleft()
-            self.arrived = 0
-            self.next_arrival = None
 
 
 async def start(dut):
@@ -271,7 +268,7 @@ class Bench:
                 head = port.head()
                 if head is not None:
                     valid |= 1 << stream
-                    entry = getattr(head, "taken", 0)
+                    entry = head.taken
                     data |= head.entries[entry] << (DP_BITS * stream)
                     if entry == len(head.entries) - 1:
                         last |= 1 << stream
@@ -503,6 +500,28 @@ async def mixed_traffic_with_pauses(dut):
     dut._log.info("stream rows checked: %d, packets held: %d", checked, held)
 
 
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def start_rate_of_whole_packets(dut):
+    """Whole packets start once every four cycles: three double rows back to back on one
+    stream, and four double rows alternating between the streams."""
+    await start(dut)
+    rng = random.Random(SEED + 6)
+    for streams, rows in ((1, 6), (2, 8)):
+        bench = Bench(dut, rng)
+        model = Model()
+        script = []
+        for index in range(40):
+            packet = Packet(rng, index % streams, TYPE_BF16, rows)
+            script.append(header(packet, index % 32))
+            model.apply(index % 32, packet, True)
+        await bench.run(script)
+        starts = sorted(cycle for retired in bench.retired for cycle in retired)
+        gaps = [later - earlier for earlier, later in zip(starts[8:], starts[9:])]
+        assert gaps and max(gaps) == 4 == min(gaps), (
+            f"{rows}-row packets on {streams} streams retire at gaps {sorted(set(gaps))}")
+        await bench.check(model)
+
+
 def release_later(bench, packet, delay):
     async def wait():
         for _ in range(delay):
@@ -600,4 +619,4 @@ def test_accum_streams():
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+19"],
     )
     total, failed = cocotb_runner.get_results(results)
-    assert total == 6 and failed == 0
+    assert total == 7 and failed == 0
