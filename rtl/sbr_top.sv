@@ -56,6 +56,7 @@ module sbr_top
 
   localparam int Lanes = lanes(CFG);
   localparam int DataW = CFG.STREAM_BITS;
+  localparam int RowW = dp_bits(CFG);
   localparam int KeepW = CFG.STREAM_BITS / 8;
   localparam int SumW = Lanes * WORD_W;
   localparam int EventInputs = evt_sources(CFG);
@@ -94,7 +95,6 @@ module sbr_top
   // ==========================================================================
 
   // Ingress to issue and accumulator, one element per stream
-  localparam int RowW = dp_bits(CFG);
 
   logic         [CFG.STREAMS-1:0] stream_hdr_valid;
   logic         [CFG.STREAMS-1:0] stream_hdr_ready;
@@ -214,6 +214,7 @@ module sbr_top
   logic         [            1:0] phase;
   logic                           rmw_rd_valid;
   buf_addr_t                      rmw_rd_addr;
+  logic                           rmw_rd_low_only;
   logic         [       SumW-1:0] rmw_rd_data;
   logic         [      Lanes-1:0] rmw_rd_sbe;
   logic         [      Lanes-1:0] rmw_rd_ded;
@@ -229,6 +230,7 @@ module sbr_top
   logic         [      Lanes-1:0] res_rd_ded;
   logic                           rep_rd_valid;
   buf_addr_t                      rep_rd_addr;
+  logic                           rep_rd_low_only;
   logic         [       SumW-1:0] rep_rd_data;
   logic         [      Lanes-1:0] rep_rd_sbe;
   logic         [      Lanes-1:0] rep_rd_ded;
@@ -618,20 +620,22 @@ module sbr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .phase          (phase),
-      .row_valid      (row_valid[0]),
-      .row_ready      (row_ready[0]),
-      .row_data       (row_data[0]),
-      .row_last       (row_last[0]),
-      .row_pad        (row_pad[0]),
-      .row_frame_err  (row_frame_err[0]),
-      .row_high       (row_high[0]),
-      .row_entry_last (row_entry_last[0]),
-      .packet_retire  (packet_retire[0]),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_data       (row_data),
+      .row_last       (row_last),
+      .row_pad        (row_pad),
+      .row_frame_err  (row_frame_err),
+      .row_high       (row_high),
+      .row_entry_last (row_entry_last),
+      .row_whole      (row_whole),
+      .packet_retire  (packet_retire),
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_low_only(rmw_rd_low_only),
       .rmw_rd_data    (rmw_rd_data),
       .rmw_rd_sbe     (rmw_rd_sbe),
       .rmw_rd_ded     (rmw_rd_ded),
@@ -651,6 +655,7 @@ module sbr_top
       .rend           (rend),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_rd_data    (rep_rd_data),
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),

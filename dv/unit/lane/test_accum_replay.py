@@ -90,8 +90,10 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("dec_valid", "dec_accept", "dec_overwrite", "dec_complete", "dec_replay",
                  "dec_slot", "dec_last_row", "dec_park_slot", "dec_group", "row_valid",
-                 "row_data", "row_last", "res_rd_valid", "res_rd_slot", "res_rd_row",
-                 "bld_offset_held"):
+                 "row_data", "row_last", "row_whole", "res_rd_valid", "res_rd_slot",
+                 "res_rd_row", "bld_offset_held", "dec_stream", "dec_gen", "gen_set_valid",
+                 "gen_set_slot", "gen_set_value", "preset_valid", "preset_slot", "preset_row",
+                 "preset_poison"):
         getattr(dut, name).value = 0
     dut.dec_dtype.value = TYPE_BF16
     dut.rend_ready.value = 1
@@ -146,7 +148,7 @@ async def run_traffic(dut, rng, decisions, pause, replays_held=2, rate=0.5, cred
             pends.append(dut.pend_slot.value.to_unsigned())
         retired += int(dut.packet_retire.value)
         headers_out -= int(dut.packet_retire.value)
-        held_most = max(held_most, dut.u_accum.u_ctrl.u_take.dec_count.value.to_unsigned())
+        held_most = max(held_most, dut.u_accum.u_ctrl.u_take.g_one_queue.dec_count.value.to_unsigned())
         assert dut.poison_valid.value == 0, f"cycle {cycle}: poison op"
         busy = pending or rows or dut.rep_rd_valid.value == 1
         idle = 0 if busy else idle + 1
@@ -374,9 +376,9 @@ def test_accum_replay():
         sources=[rtl / f"{name}.sv" for name in (
             "sbr_pkg", "sbr_ram_1p", "sbr_ram_1r1w", "sbr_fifo", "sbr_fifo_1r1w",
             "sbr_fp32_add", "sbr_widen", "sbr_lane", "sbr_secded_enc", "sbr_secded_dec",
-            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_take", "sbr_accum_outcome",
+            "sbr_accum_lanes", "sbr_replay_read", "sbr_accum_dispatch", "sbr_accum_take", "sbr_accum_outcome",
             "sbr_accum_ctrl", "sbr_accum",
-            "sbr_agg_buffer")] + [here / "sbr_accum_tb.sv"],
+            "sbr_agg_buffer")] + [here / "sbr_accum_buffer_model.sv", here / "sbr_accum_tb.sv"],
         hdl_toplevel="sbr_accum_tb",
         build_dir=build,
         defines={"SBR_STREAM_BITS": STREAM_BITS, "SBR_SLOTS": SLOTS},
