@@ -14,29 +14,32 @@ module sbr_agg_buffer
     output logic [1:0] phase,
 
     // Accumulator read and write
-    input  logic                                      rmw_rd_valid,
-    input  buf_addr_t                                 rmw_rd_addr,
-    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_rd_data,
-    output logic      [       CFG.STREAM_BITS/16-1:0] rmw_rd_sbe,
-    output logic      [       CFG.STREAM_BITS/16-1:0] rmw_rd_ded,
-    input  logic                                      rmw_wr_valid,
-    input  buf_addr_t                                 rmw_wr_addr,
-    input  logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rmw_wr_data,
-    input  logic      [       CFG.STREAM_BITS/16-1:0] rmw_wr_poison,
+    input  logic                                 rmw_rd_valid,
+    input  buf_addr_t                            rmw_rd_addr,
+    input  logic                                 rmw_rd_low_only,
+    output logic      [dp_lanes(CFG)*WORD_W-1:0] rmw_rd_data,
+    output logic      [       dp_lanes(CFG)-1:0] rmw_rd_sbe,
+    output logic      [       dp_lanes(CFG)-1:0] rmw_rd_ded,
+    input  logic                                 rmw_wr_valid,
+    input  buf_addr_t                            rmw_wr_addr,
+    input  logic      [dp_lanes(CFG)*WORD_W-1:0] rmw_wr_data,
+    input  logic      [       dp_lanes(CFG)-1:0] rmw_wr_poison,
 
     // Result builder read
-    input  logic                                      res_rd_valid,
-    input  buf_addr_t                                 res_rd_addr,
-    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] res_rd_data,
-    output logic      [       CFG.STREAM_BITS/16-1:0] res_rd_sbe,
-    output logic      [       CFG.STREAM_BITS/16-1:0] res_rd_ded,
+    input  logic                                 res_rd_valid,
+    input  buf_addr_t                            res_rd_addr,
+    input  logic                                 res_rd_low_only,
+    output logic      [dp_lanes(CFG)*WORD_W-1:0] res_rd_data,
+    output logic      [       dp_lanes(CFG)-1:0] res_rd_sbe,
+    output logic      [       dp_lanes(CFG)-1:0] res_rd_ded,
 
     // Replay reader
-    input  logic                                      rep_rd_valid,
-    input  buf_addr_t                                 rep_rd_addr,
-    output logic      [CFG.STREAM_BITS/16*WORD_W-1:0] rep_rd_data,
-    output logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_sbe,
-    output logic      [       CFG.STREAM_BITS/16-1:0] rep_rd_ded,
+    input  logic                                 rep_rd_valid,
+    input  buf_addr_t                            rep_rd_addr,
+    input  logic                                 rep_rd_low_only,
+    output logic      [dp_lanes(CFG)*WORD_W-1:0] rep_rd_data,
+    output logic      [       dp_lanes(CFG)-1:0] rep_rd_sbe,
+    output logic      [       dp_lanes(CFG)-1:0] rep_rd_ded,
 
     // Error injection
     input  err_inject_t err_inject,
@@ -47,8 +50,10 @@ module sbr_agg_buffer
   // Sizes
   // ==========================================================================
 
-  localparam int Lanes = lanes(CFG);
-  localparam int Rows = rows(CFG);
+  // One word is one datapath row, a double row at two streams
+  localparam int Lanes = dp_lanes(CFG);
+  localparam int RowLanes = lanes(CFG);
+  localparam int Rows = dp_rows(CFG);
   localparam int Banks = 4;
   localparam int BankDepth = CFG.SLOTS * Rows / Banks;
   localparam int SlotBits = $clog2(CFG.SLOTS);
@@ -56,14 +61,17 @@ module sbr_agg_buffer
   localparam int BankAddrW = $clog2(BankDepth);
   localparam int CodeRowW = Lanes * CODE_W;
   localparam int SumW = Lanes * WORD_W;
-  localparam int LaneSelW = 6;
   localparam int BitSelW = 6;
+
+  // Lanes whose flags a low-only read keeps
+  localparam logic [Lanes-1:0] LowLanes = {Lanes{1'b1}} >> (Lanes - RowLanes);
 
   typedef logic [1:0] bank_t;
 
-  // Row r of slot s sits in bank r mod 4 at word s * ROWS/4 + r / 4
+  // Datapath row r of slot s sits in bank r mod 4 at word s * Rows/4 + r / 4
+  // (four datapath rows per slot leave the slot number alone)
   function automatic logic [BankAddrW-1:0] bank_addr(buf_addr_t addr);
-    return {addr.slot[SlotBits-1:0], addr.row[RowBits-1:2]};
+    return BankAddrW'({addr.slot[SlotBits-1:0], addr.row[RowBits-1:0]} >> 2);
   endfunction
 
   // ==========================================================================
@@ -110,7 +118,8 @@ module sbr_agg_buffer
         .check (check)
     );
 
-    assign hit = inject_go && (err_inject.lane == LaneSelW'(lane));
+    // Lanes past the reach of the lane field are never hit
+    assign hit = inject_go && (32'(err_inject.lane) == lane);
     assign wr_row[lane*CODE_W+:CODE_W] = {check, data} ^ (hit ? inject_bits : '0);
   end
 
@@ -201,9 +210,12 @@ module sbr_agg_buffer
     assign macro_en[b] = en;
     assign macro_we[b] = we;
 
+    // At two streams a bank is 1,024 words of 4,992 bits at full size, which
+    // only the 256x256 macro holds without doubling the macro area
     sbr_ram_1p #(
-        .WIDTH(CodeRowW),
-        .DEPTH(BankDepth)
+        .WIDTH     (CodeRowW),
+        .DEPTH     (BankDepth),
+        .WIDE_MACRO(CFG.STREAMS > 1)
     ) u_ram (
         .clk  (clk),
         .en   (en),
@@ -218,19 +230,25 @@ module sbr_agg_buffer
   // Read return
   // ==========================================================================
 
-  // Bank of each read at the macro and at its return
+  // Bank and low-only flag of each read at the macro and at its return
   logic  rmw_macro_valid;
   logic  res_macro_valid;
   logic  rep_macro_valid;
   bank_t rmw_macro_bank;
   bank_t res_macro_bank;
   bank_t rep_macro_bank;
+  logic  rmw_macro_low;
+  logic  res_macro_low;
+  logic  rep_macro_low;
   logic  rmw_return_valid;
   logic  res_return_valid;
   logic  rep_return_valid;
   bank_t rmw_return_bank;
   bank_t res_return_bank;
   bank_t rep_return_bank;
+  logic  rmw_return_low;
+  logic  res_return_low;
+  logic  rep_return_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,6 +264,12 @@ module sbr_agg_buffer
       rmw_return_bank  <= '0;
       res_return_bank  <= '0;
       rep_return_bank  <= '0;
+      rmw_macro_low    <= 1'b0;
+      res_macro_low    <= 1'b0;
+      rep_macro_low    <= 1'b0;
+      rmw_return_low   <= 1'b0;
+      res_return_low   <= 1'b0;
+      rep_return_low   <= 1'b0;
     end else begin
       rmw_macro_valid  <= rmw_rd_valid;
       res_macro_valid  <= res_rd_valid;
@@ -255,21 +279,27 @@ module sbr_agg_buffer
       rep_return_valid <= rep_macro_valid;
       if (rmw_rd_valid) begin
         rmw_macro_bank <= rmw_rd_bank;
+        rmw_macro_low  <= rmw_rd_low_only;
       end
       if (res_rd_valid) begin
         res_macro_bank <= res_rd_bank;
+        res_macro_low  <= res_rd_low_only;
       end
       if (rep_rd_valid) begin
         rep_macro_bank <= rep_rd_bank;
+        rep_macro_low  <= rep_rd_low_only;
       end
       if (rmw_macro_valid) begin
         rmw_return_bank <= rmw_macro_bank;
+        rmw_return_low  <= rmw_macro_low;
       end
       if (res_macro_valid) begin
         res_return_bank <= res_macro_bank;
+        res_return_low  <= res_macro_low;
       end
       if (rep_macro_valid) begin
         rep_return_bank <= rep_macro_bank;
+        rep_return_low  <= rep_macro_low;
       end
     end
   end
@@ -325,6 +355,17 @@ module sbr_agg_buffer
   // Output flops
   // ==========================================================================
 
+  // Flag masks: every lane of a returned read, or its low row alone. The
+  // high row of a low-only read belongs to no element of the chunk, so its
+  // check bits are never reported.
+  logic [Lanes-1:0] rmw_flag_mask;
+  logic [Lanes-1:0] res_flag_mask;
+  logic [Lanes-1:0] rep_flag_mask;
+
+  assign rmw_flag_mask = !rmw_return_valid ? '0 : rmw_return_low ? LowLanes : '1;
+  assign res_flag_mask = !res_return_valid ? '0 : res_return_low ? LowLanes : '1;
+  assign rep_flag_mask = !rep_return_valid ? '0 : rep_return_low ? LowLanes : '1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_rd_sbe <= '0;
@@ -334,12 +375,12 @@ module sbr_agg_buffer
       rep_rd_sbe <= '0;
       rep_rd_ded <= '0;
     end else begin
-      rmw_rd_sbe <= rmw_return_valid ? rmw_single : '0;
-      rmw_rd_ded <= rmw_return_valid ? rmw_double : '0;
-      res_rd_sbe <= res_return_valid ? res_single : '0;
-      res_rd_ded <= res_return_valid ? res_double : '0;
-      rep_rd_sbe <= rep_return_valid ? rep_single : '0;
-      rep_rd_ded <= rep_return_valid ? rep_double : '0;
+      rmw_rd_sbe <= rmw_single & rmw_flag_mask;
+      rmw_rd_ded <= rmw_double & rmw_flag_mask;
+      res_rd_sbe <= res_single & res_flag_mask;
+      res_rd_ded <= res_double & res_flag_mask;
+      rep_rd_sbe <= rep_single & rep_flag_mask;
+      rep_rd_ded <= rep_double & rep_flag_mask;
     end
   end
 
@@ -463,6 +504,35 @@ module sbr_agg_buffer
         macro_rep_rd[b] |-> bank_t'(b) == phase + RESULT_READ_BANK_A - 2'd1 ||
         bank_t'(b) == phase + RESULT_READ_BANK_B - 2'd1);
   end
+
+  // Double rows: a write lands on the word its read took RMW_LOOP cycles
+  // before, so it meets bank phase + RMW_WRITE_BANK with every row of a slot
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid |-> $past(
+      rmw_rd_valid, RMW_LOOP
+  ) && rmw_wr_addr == $past(
+      rmw_rd_addr, RMW_LOOP
+  ));
+
+  // Low-only reads exist at two streams only, and report nothing on the high row
+  if (CFG.STREAMS == 1) begin : g_whole_reads
+    a_no_low_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rmw_rd_valid && rmw_rd_low_only) && !(res_rd_valid && res_rd_low_only) &&
+        !(rep_rd_valid && rep_rd_low_only));
+  end
+
+  a_rmw_low_only_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_return_valid && rmw_return_low |=> ((rmw_rd_sbe | rmw_rd_ded) & ~LowLanes) == '0);
+
+  a_res_low_only_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_return_valid && res_return_low |=> ((res_rd_sbe | res_rd_ded) & ~LowLanes) == '0);
+
+  a_rep_low_only_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_return_valid && rep_return_low |=> ((rep_rd_sbe | rep_rd_ded) & ~LowLanes) == '0);
 
   // Error injection
   a_inject_on_write :

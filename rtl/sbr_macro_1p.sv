@@ -3,9 +3,10 @@
 // ============================================================================
 
 module sbr_macro_1p #(
-    parameter  int WIDTH = 32,
-    parameter  int DEPTH = 64,
-    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 64,
+    parameter  bit WIDE_MACRO = 1'b0,
+    localparam int AddrW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             en,
@@ -23,12 +24,17 @@ module sbr_macro_1p #(
   localparam int FlopBitsMax = 4096;
 
   // Candidates, in order of preference on equal cost
-  localparam int Kinds = 7;
-  localparam int KindDepth[Kinds] = '{2048, 256, 256, 64, 64, 64, 64};
-  localparam int KindWidth[Kinds] = '{39, 34, 32, 256, 28, 25, 21};
+  localparam int Kinds = 8;
+  localparam int KindDepth[Kinds] = '{2048, 256, 256, 64, 64, 64, 64, 256};
+  localparam int KindWidth[Kinds] = '{39, 34, 32, 256, 28, 25, 21, 256};
 
   // Footprint in um2 including a 2 um placement halo on every side
-  localparam int KindCost[Kinds] = '{4151, 595, 569, 1892, 186, 171, 145};
+  localparam int KindCost[Kinds] = '{4151, 595, 569, 1892, 186, 171, 145, 3278};
+
+  // The 256x256 macro is offered only where the caller asks for it. It is the
+  // smallest fit for every buffer bank, and the one-stream banks keep the
+  // macros their layouts were signed off with.
+  localparam bit KindWide[Kinds] = '{0, 0, 0, 0, 0, 0, 0, 1};
 
   function automatic int cheapest_kind();
     int best;
@@ -39,7 +45,7 @@ module sbr_macro_1p #(
       int cost;
       cost = ((DEPTH + KindDepth[kind] - 1) / KindDepth[kind]) *
           ((WIDTH + KindWidth[kind] - 1) / KindWidth[kind]) * KindCost[kind];
-      if (kind == 0 || cost < best_cost) begin
+      if ((WIDE_MACRO || !KindWide[kind]) && (kind == 0 || cost < best_cost)) begin
         best = kind;
         best_cost = cost;
       end
@@ -191,9 +197,19 @@ module sbr_macro_1p #(
                 .rd_out (rd)
             );
           end
-          default:
-          begin : g_64x21
+          6: begin : g_64x21
             fakeram7_64x21 u_ram (
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          default:
+          begin : g_256x256
+            fakeram7_256x256 u_ram (
                 .clk    (clk),
                 .ce_in  (ce),
                 .we_in  (we),

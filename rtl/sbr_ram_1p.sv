@@ -3,9 +3,13 @@
 // ============================================================================
 
 module sbr_ram_1p #(
-    parameter  int WIDTH = 32,
-    parameter  int DEPTH = 64,
-    localparam int AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 64,
+    // Offers the 256x256 macro to the mapping; behavioral builds ignore it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit WIDE_MACRO = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int AddrW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             en,
@@ -18,8 +22,9 @@ module sbr_ram_1p #(
 `ifdef SBR_ASAP7_MACROS
 
   sbr_macro_1p #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .WIDE_MACRO(WIDE_MACRO)
   ) u_macro (
       .clk  (clk),
       .en   (en),

@@ -607,6 +607,16 @@ module sbr_top
       .bld_offset_held(bld_offset_held)
   );
 
+  // Low-only reads of the readers. Every read is whole until the accumulator
+  // and the builder drive these from their own double-row counts.
+  logic rmw_rd_low_only;
+  logic res_rd_low_only;
+  logic rep_rd_low_only;
+
+  assign rmw_rd_low_only = 1'b0;
+  assign res_rd_low_only = 1'b0;
+  assign rep_rd_low_only = 1'b0;
+
   sbr_agg_buffer #(
       .CFG         (CFG),
       .buf_addr_t  (buf_addr_t),
@@ -617,6 +627,7 @@ module sbr_top
       .phase          (phase),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
+      .rmw_rd_low_only(rmw_rd_low_only),
       .rmw_rd_data    (rmw_rd_data),
       .rmw_rd_sbe     (rmw_rd_sbe),
       .rmw_rd_ded     (rmw_rd_ded),
@@ -626,11 +637,13 @@ module sbr_top
       .rmw_wr_poison  (rmw_wr_poison),
       .res_rd_valid   (res_rd_valid),
       .res_rd_addr    (res_rd_addr),
+      .res_rd_low_only(res_rd_low_only),
       .res_rd_data    (res_rd_data),
       .res_rd_sbe     (res_rd_sbe),
       .res_rd_ded     (res_rd_ded),
       .rep_rd_valid   (rep_rd_valid),
       .rep_rd_addr    (rep_rd_addr),
+      .rep_rd_low_only(rep_rd_low_only),
       .rep_rd_data    (rep_rd_data),
       .rep_rd_sbe     (rep_rd_sbe),
       .rep_rd_ded     (rep_rd_ded),

@@ -42,6 +42,7 @@ export ADDER_MAP_FILE     =
 
 # Every macro the RAM wrappers can choose; the flow ignores those not placed
 SBR_MACROS = fakeram7_2048x39 \
+             fakeram7_256x256 \
              fakeram7_256x34 \
              fakeram7_256x32 \
              fakeram7_64x256 \
