@@ -109,8 +109,13 @@ model:
 # Synthesis at full size and layout at 128 slots and 128 groups (outside CI)
 # ----------------------------------------------------------------------------
 
+# Full size at one stream and at two, each in its own work folder. Both run
+# even when the first fails, and either failure fails the target.
 synth:
-	bash syn/synth.sh
+	@status=0; \
+	bash syn/synth.sh || status=1; \
+	SYNTH_BUILD=dual bash syn/synth.sh || status=1; \
+	exit $$status
 
 # The whole engine is far past what the flow routes here, so layout runs unit
 # by unit. Units above 40,000 cells at 128 slots and 128 groups are laid out at

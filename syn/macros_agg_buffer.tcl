@@ -7,22 +7,34 @@ source [file join [file dirname [info script]] macro_stacks.tcl]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # ============================================================================
-# Macros by bank and column
+# Macros by bank, depth and column
 # ============================================================================
 
-set macros  [dict create]
+# A bank deeper than its macro is split by the RAM wrapper into macro rows,
+# which stack above each other in their bank's place
+set found   [dict create]
 set banks   0
+set depth   0
 set columns 0
 lassign [sbr_block_macros] macro_names width height
 
 foreach name $macro_names {
-  if { ![regexp {^g_bank\\?\[([0-9]+)\\?\]\..*g_column\\?\[([0-9]+)\\?\]} $name -> bank column] } {
-    error "macros_agg_buffer: no bank and column in $name"
+  if { ![regexp {^g_bank\\?\[([0-9]+)\\?\]\..*g_bank\\?\[([0-9]+)\\?\]\..*g_column\\?\[([0-9]+)\\?\]} \
+    $name -> bank row column] } {
+    error "macros_agg_buffer: no bank, macro row and column in $name"
   }
-  dict set macros $column $bank $name
+  dict set found $name [list $bank $row $column]
   set banks   [expr { max($banks, $bank + 1) }]
+  set depth   [expr { max($depth, $row + 1) }]
   set columns [expr { max($columns, $column + 1) }]
 }
+
+set macros [dict create]
+dict for {name place} $found {
+  lassign $place bank row column
+  dict set macros $column [expr { $bank * $depth + $row }] $name
+}
+set banks [expr { $banks * $depth }]
 
 if { $columns == 0 } {
   error "macros_agg_buffer: no macros"

@@ -7,14 +7,29 @@
 #   SBR_DEFINES  build sizes, for example "SBR_SLOTS=128 SBR_GROUPS=128"
 #   SBR_UNIT_IO  1 sets every port budget to zero (unit runs)
 #   SBR_FILES    source list relative to the repository (default syn/sbr_syn.f)
-#   WORK_HOME    flow work folder (default build/synth)
+#   SYNTH_BUILD  one (default), or dual for two streams (adds SBR_STREAMS=2)
+#   WORK_HOME    flow work folder (default build/synth, build/synth_dual for dual)
 #   NUM_CORES    cores for the flow (default 2)
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=${1:-sbr_top}
-work=${WORK_HOME:-$root/build/synth}
+
+# Build
+case "${SYNTH_BUILD:-one}" in
+  one)
+    work=${WORK_HOME:-$root/build/synth}
+    ;;
+  dual)
+    export SBR_DEFINES="${SBR_DEFINES:+$SBR_DEFINES }SBR_STREAMS=2"
+    work=${WORK_HOME:-$root/build/synth_dual}
+    ;;
+  *)
+    echo "synth: SYNTH_BUILD must be one or dual, not ${SYNTH_BUILD}"
+    exit 1
+    ;;
+esac
 
 flow=(make -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk"
