@@ -741,8 +741,10 @@ module sbr_result_builder
   a_low_only_last_row :
   assert property (@(posedge clk) disable iff (!rst_n) rd_low_only |-> rd_valid && issue_final);
 
-  a_low_only_streams :
-  assert property (@(posedge clk) disable iff (!rst_n) (Streams == 1) |-> !rd_low_only);
+  if (Streams == 1) begin : g_one_stream_reads
+    a_low_only_streams :
+    assert property (@(posedge clk) disable iff (!rst_n) !rd_low_only);
+  end
 
   // Offsets of the reads
   logic [1:0] read_offset;

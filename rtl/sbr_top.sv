@@ -54,7 +54,7 @@ module sbr_top
   // Derived sizes
   // ==========================================================================
 
-  localparam int Lanes = lanes(CFG);
+  localparam int Lanes = dp_lanes(CFG);
   localparam int DataW = CFG.STREAM_BITS;
   localparam int RowW = dp_bits(CFG);
   localparam int KeepW = CFG.STREAM_BITS / 8;
