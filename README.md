@@ -88,15 +88,17 @@ The builds below are listed once in `dv/builds.txt`, which the Makefile and
 the top-level runner both read. Every build is linted, elaborated and tested
 in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
 
-| Build | Slots | Groups | Children | Bits | Top-level tests |
-|---|---|---|---|---|---|
-| `full` | 1024 | 1024 | 64 | 1024 | common set, corner cases, `test_fp8`, `test_child_order`, the child-order cases of `test_review`, `test_traffic`, `test_review_latency`, `test_header_lag` |
-| `small` | 64 | 16 | 4 | 512 | every module except the three performance modules |
-| `sparse` | 64 | 1024 | 32 | 512 | common set |
-| `dense` | 1024 | 16 | 64 | 1024 | common set |
-| `layout` | 128 | 128 | 64 | 1024 | common set |
-| `middle` | 256 | 64 | 16 | 1024 | common set, corner cases |
-| `narrow` | 1024 | 256 | 48 | 512 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency and ReplayRunLatency, the FP8 figures of `test_traffic` FullRateFp8, and the child-order figures of `test_traffic` ChildOrderRate, ReverseOrderRate and RandomOrderRate |
+| Build | Slots | Groups | Children | Bits | Streams | Top-level tests |
+|---|---|---|---|---|---|---|
+| `full` | 1024 | 1024 | 64 | 1024 | 1 | common set, corner cases, `test_fp8`, `test_child_order`, the child-order cases of `test_review`, `test_traffic`, `test_review_latency`, `test_header_lag` |
+| `small` | 64 | 16 | 4 | 512 | 1 | every module except the three performance modules and `test_streams` |
+| `sparse` | 64 | 1024 | 32 | 512 | 1 | common set |
+| `dense` | 1024 | 16 | 64 | 1024 | 1 | common set |
+| `layout` | 128 | 128 | 64 | 1024 | 1 | common set |
+| `middle` | 256 | 64 | 16 | 1024 | 1 | common set, corner cases |
+| `narrow` | 1024 | 256 | 48 | 512 | 1 | common set, the latency figures of `test_traffic` IsolatedLatency and `test_review_latency` LastChildLatency and ReplayRunLatency, the FP8 figures of `test_traffic` FullRateFp8, and the child-order figures of `test_traffic` ChildOrderRate, ReverseOrderRate and RandomOrderRate |
+| `dual` | 1024 | 1024 | 64 | 1024 | 2 | common set, corner cases, `test_traffic`, `test_review_latency`, `test_header_lag`, `test_streams` |
+| `dual_small` | 64 | 16 | 4 | 512 | 2 | the modules of `small`, and the `test_streams` cases that fit 64 slots (all but the rate, churn, header-lag and replay-latency cases) |
 
 The common set carries every operation and data type at a root and an inner
 node, the four group commands, loss with retransmissions and copies, timeouts
