@@ -21,7 +21,7 @@ module sbr_cover
 
   always_comb begin
     dropped = '0;
-    for (int i = 0; i < EVT_SOURCES; i++) begin
+    for (int i = 0; i < evt_sources(CFG); i++) begin
       if (sbr_top.evt_valid[i] && (sbr_top.evt[i].kind == CE_DROP)) begin
         dropped[sbr_top.evt[i].reason] = 1'b1;
       end
