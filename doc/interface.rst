@@ -15,10 +15,10 @@ the result is sent down once to a multicast group. At an inner node the partial
 result is sent up to the parent engine, and the parent's result is sent down
 when it arrives.
 
-Packets enter on one AXI4-Stream and results leave on another. The first beat
-of every packet carries the aggregation header. Commands, counters, fault
-records and configuration are reached through a 32-bit AXI4-Lite port, and
-one level interrupt reports events.
+Packets enter on ``STREAMS`` AXI4-Streams (one or two) and results leave on as
+many. The first beat of every packet carries the aggregation header. Commands,
+counters, fault records and configuration are reached through a 32-bit
+AXI4-Lite port, and one level interrupt reports events.
 
 The engine holds ``SLOTS`` aggregation slots of 2 KiB and ``GROUPS`` reduction
 groups of up to ``MAX_CHILDREN`` children. A slot holds one chunk of one group
@@ -36,19 +36,21 @@ active-low reset (``rst_n``). Its structure is shown below.
 
                   +----------------------------------------------------------+
     s_axis ------>| ingress parser ---> slot-op pipeline                     |
-    (src port,    | and checker         G  group table                       |
-     length)      |       |             A  window map, free list, quotas     |
-                  |       |             T  contribution tracker              |
+    (STREAMS,     | and checker         G  group table                       |
+     src port,    | (one per stream)    A  window map, free list, quotas     |
+     length)      |       |             T  contribution tracker              |
                   |       |               ^              |                   |
                   |       v               | spawned and  | decision          |
                   |  payload FIFO         | background   v                   |
-                  |       +---------> accumulator (LANES lanes, RMW)         |
+                  |  (one per stream)     |                                  |
+                  |       +---------> accumulator (DP_LANES lanes, RMW)      |
                   |                        ^    |                            |
                   |                        |    v                            |
                   |            aggregation buffer (4 banks, SECDED)          |
                   |                             |                            |
                   |  reliability unit ---> result builder ---> egress WRR -->|---> m_axis
-                  |  (deadlines, copies)   (3 packet buffers)                |    (dest,
+                  |  (deadlines, copies)   (packet buffers)                  |    (STREAMS,
+                  |                                                          |     dest,
                   |                                                          |     length)
     s_axil <----->| register block <---> command engine, counters, events -->|---> irq
                   +----------------------------------------------------------+
@@ -68,7 +70,7 @@ accumulator over the aggregation buffer.
 2.1  Build Parameters
 ---------------------
 
-A build is chosen by five defines. They fill the configuration struct
+A build is chosen by six defines. They fill the configuration struct
 ``sbr_pkg::sbr_cfg_t``, which is the ``CFG`` parameter of ``sbr_top``. Without
 defines the build has the full size. The fields and their ranges are listed
 below.
@@ -81,6 +83,7 @@ GROUPS        SBR_GROUPS          1024     16 to 1024, power of two
 MAX_CHILDREN  SBR_MAX_CHILDREN    64       4 to 64
 STREAM_BITS   SBR_STREAM_BITS     1024     512 or 1024
 MAX_WINDOW    SBR_MAX_WINDOW      16       2 to 16, power of two
+STREAMS       SBR_STREAMS         1        1 or 2
 ============  ==================  =======  =========================
 
 2.2  Derived Values
@@ -104,57 +107,81 @@ beats. The largest FP8 payload (512 bytes) fills the same ``ROWS`` rows in
 event records in every build. A smaller build uses the low bits and reads the
 others as zero.
 
+The accumulator and the buffer work on datapath rows. At one stream a
+datapath row is one row. At two streams it is a double row, rows ``2k`` and
+``2k + 1`` of one slot side by side, so the datapath takes two rows per cycle
+(section 20.2). The values that follow from ``STREAMS`` are listed below.
+
+==============  =================  =========  ================
+Name            Formula            1 stream   2 streams
+==============  =================  =========  ================
+datapath row    STREAMS rows       row k      rows 2k, 2k + 1
+DP_LANES        LANES x STREAMS    LANES      2 x LANES
+DP_ROWS         ROWS / STREAMS     ROWS       ROWS / 2
+packet buffers  -                  3          5
+==============  =================  =========  ================
+
+``DP_LANES`` is the number of lanes of a datapath row and of a buffer word,
+and ``DP_ROWS`` the number of datapath rows of a slot. The packet buffers hold
+the packets that the result builder has read and that wait for or leave on
+egress.
+
 
 3  Ports
 ========
 
 The ports of ``sbr_top`` are listed below. Every port is synchronous to
-``clk`` except ``rst_n``.
+``clk`` except ``rst_n``. Every ``s_axis_*`` and ``m_axis_*`` signal is a
+packed vector with one element per stream, stream index outermost (for
+example ``s_axis_tdata[STREAMS-1:0][STREAM_BITS-1:0]``), and element *s*
+belongs to stream *s*. At ``STREAMS = 1`` each such port is one stream's
+signal, so a one-stream build has the ports of release 1.0 bit for bit.
 
-====================  =====  ============  ===========================================
-Port                  Dir    Width         Description
-====================  =====  ============  ===========================================
-clk                   in     1             clock
-rst_n                 in     1             asynchronous reset, active low
-s_axis_tdata          in     STREAM_BITS   ingress data
-s_axis_tkeep          in     BEAT_BYTES    byte enables, not checked
-s_axis_tvalid         in     1
-s_axis_tready         out    1
-s_axis_tlast          in     1
-s_axis_tuser          in     19            source port and length (section 4.1)
-m_axis_tdata          out    STREAM_BITS   egress data
-m_axis_tkeep          out    BEAT_BYTES    byte enables
-m_axis_tvalid         out    1
-m_axis_tready         in     1
-m_axis_tlast          out    1
-m_axis_tuser          out    28            destination and length (section 4.4)
-s_axil_awaddr         in     12            byte address
-s_axil_awprot         in     3             ignored
+====================  =====  ======================  ===========================================
+Port                  Dir    Width                   Description
+====================  =====  ======================  ===========================================
+clk                   in     1                       clock
+rst_n                 in     1                       asynchronous reset, active low
+s_axis_tdata          in     STREAMS x STREAM_BITS   ingress data
+s_axis_tkeep          in     STREAMS x BEAT_BYTES    byte enables, not checked
+s_axis_tvalid         in     STREAMS
+s_axis_tready         out    STREAMS
+s_axis_tlast          in     STREAMS
+s_axis_tuser          in     STREAMS x 19            source port and length (section 4.1)
+m_axis_tdata          out    STREAMS x STREAM_BITS   egress data
+m_axis_tkeep          out    STREAMS x BEAT_BYTES    byte enables
+m_axis_tvalid         out    STREAMS
+m_axis_tready         in     STREAMS
+m_axis_tlast          out    STREAMS
+m_axis_tuser          out    STREAMS x 28            destination and length (section 4.4)
+s_axil_awaddr         in     12                      byte address
+s_axil_awprot         in     3                       ignored
 s_axil_awvalid        in     1
 s_axil_awready        out    1
 s_axil_wdata          in     32
-s_axil_wstrb          in     4             byte enables of RW registers
+s_axil_wstrb          in     4                       byte enables of RW registers
 s_axil_wvalid         in     1
 s_axil_wready         out    1
-s_axil_bresp          out    2             OKAY, or SLVERR from CMD_PUSH
+s_axil_bresp          out    2                       OKAY, or SLVERR from CMD_PUSH
 s_axil_bvalid         out    1
 s_axil_bready         in     1
-s_axil_araddr         in     12            byte address
-s_axil_arprot         in     3             ignored
+s_axil_araddr         in     12                      byte address
+s_axil_arprot         in     3                       ignored
 s_axil_arvalid        in     1
 s_axil_arready        out    1
 s_axil_rdata          out    32
-s_axil_rresp          out    2             always OKAY
+s_axil_rresp          out    2                       always OKAY
 s_axil_rvalid         out    1
 s_axil_rready         in     1
-irq                   out    1             level, active high
-====================  =====  ============  ===========================================
+irq                   out    1                       level, active high
+====================  =====  ======================  ===========================================
 
-Both streams follow AXI4-Stream. On ``m_axis`` the data, keep, last and user
-signals stay stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` is
-low. The AXI4-Lite port handles one write and one read at a time. Address bits
-1:0 are ignored, and accesses to addresses outside the register map (section
-13) read 0, are ignored when written, and answer OKAY.
+Every ingress and egress stream follows AXI4-Stream on its own. On each
+egress stream the data, keep, last and user signals stay stable while its
+``m_axis_tvalid`` is high and its ``m_axis_tready`` is low. The AXI4-Lite
+port handles one write and one read at a time. Address bits 1:0 are ignored,
+and accesses to addresses outside the register map (section 13) read 0, are
+ignored when written, and answer OKAY.
 
 
 4  Packet Format
@@ -325,11 +352,12 @@ A contribution is a packet with R clear from child *c* of group *g* for chunk
 stored as the running result, and its operation, data type and length become
 those of the chunk. Every further contribution from a child that has not yet
 contributed is combined with the stored values, in the order in which the
-header beats were accepted on ``s_axis``, or in child order for an ordered
-chunk of a child-order group (section 19). A contribution whose operation, data
-type or length differs from the chunk's is dropped (MISMATCH). The chunk is
-complete when each child 0 to ``children - 1`` has contributed exactly once.
-A group with one child completes a chunk at its first contribution.
+header beats were accepted on ``s_axis`` (across two streams as in section
+20.1), or in child order for an ordered chunk of a child-order group (section
+19). A contribution whose operation, data type or length differs from the
+chunk's is dropped (MISMATCH). The chunk is complete when each child 0 to
+``children - 1`` has contributed exactly once. A group with one child
+completes a chunk at its first contribution.
 
 6.2  Results
 ------------
@@ -475,11 +503,12 @@ The rows of a packet are combined with the slot in a read-modify-write loop
 over a buffer of four banks, one row per cycle. An FP8 beat is presented to
 the lanes on two consecutive cycles, low half first. Two accumulations of one
 row are always a multiple of four cycles apart, and the write of an
-accumulation reaches the buffer eight cycles after its read. An accumulation four cycles
-behind another on the same row therefore takes its operand from the adder
-output and ignores its own read data and check bits. An accumulation eight or
-more cycles behind reads the stored word. A result row is read only after the
-last write to it has reached the buffer.
+accumulation reaches the buffer eight cycles after its read. An accumulation
+four cycles behind another on the same row therefore takes its operand from
+the adder output and ignores its own read data and check bits. An
+accumulation eight or more cycles behind reads the stored word. A result row
+is read only after the last write to it has reached the buffer. At two
+streams every rule of this paragraph applies to datapath rows (section 20.2).
 
 
 8  Slot Lifecycle
@@ -831,8 +860,9 @@ counts. A dropped packet is not checked, and its beats are discarded up to
 ----------------
 
 Every word of every buffer row that the engine reads is checked, including
-lanes beyond the chunk's elements. Each word read with a single-bit error is
-corrected, counted in ``ECC_CORRECTED`` and in the owning group's
+lanes beyond the chunk's elements. The one exception is the unused high row of
+a double row at two streams (section 20.2). Each word read with a single-bit
+error is corrected, counted in ``ECC_CORRECTED`` and in the owning group's
 ``GRP_ERRORS``, recorded as an ECC_CORRECTED event and sets the interrupt bit
 ECC_CORRECTED. A corrected word read by the accumulator is written back
 correct. Each word read with an uncorrectable error is counted in
@@ -867,13 +897,13 @@ aborted.
 10.3  Error Injection
 ---------------------
 
-``ERR_INJECT`` corrupts the codeword of one lane on the next row that the
-accumulator writes, in any slot. When armed, the written codeword of lane
+``ERR_INJECT`` corrupts the codeword of one lane on the next datapath row that
+the accumulator writes, in any slot. When armed, the written codeword of lane
 ``[19:14]`` has bit A (``[7:2]``) inverted, and also bit B (``[13:8]``) when
 ``[1]`` is set. Bits 0 to 31 are data bits and 32 to 38 check bits. Equal A
 and B invert one bit. The arm bit clears when the write has been made. A lane
-at or above ``LANES`` or a bit above 38 corrupts nothing but still uses the
-arm.
+at or above ``DP_LANES`` or a bit above 38 corrupts nothing but still uses the
+arm. At two streams lane ``LANES + i`` is lane *i* of the high row.
 
 An accumulation four cycles behind another on the same row takes its operand
 from the forwarding path and does not read the stored word (section 7), so
@@ -889,6 +919,7 @@ The engine has three classes of output: new results (upward partials and
 downward results), copies (unicast copies and upward re-sends) and
 notifications (notifications, late notifications and copy errors). Packets
 leave ``m_axis`` whole and in the order in which their class was decided.
+Section 20.3 gives the rules for two egress streams.
 
 11.1  Weighted Round Robin
 --------------------------
@@ -1154,7 +1185,8 @@ final op and completion written                      16
 
 Each walk that runs or waits ahead of the abort adds at most its own length
 (``10 x MAX_WINDOW + 12`` cycles for an abort walk with its releases,
-``4 x MAX_WINDOW`` for a clear walk).
+``4 x MAX_WINDOW`` for a clear walk). Section 20.5 gives the bound at two
+streams.
 
 
 13  Registers
@@ -1224,8 +1256,9 @@ Address    Name               Access   Reset       Content
 13.2  Register Notes
 --------------------
 
-``CTRL.ingress_enable`` at 0 holds ``s_axis_tready`` low between packets. A
-packet in progress is accepted to its end first.
+``CTRL.ingress_enable`` has one bit per stream. A bit at 0 holds the
+``s_axis_tready`` of its stream low between packets. A packet in progress on
+that stream is accepted to its end first.
 
 ``FREE_SLOTS`` reads ``SLOTS`` once initialization has finished and no group
 owns a slot. ``GRP_STATUS`` shows the group in ``COUNTER_GROUP``. Its state
@@ -1321,6 +1354,14 @@ testbench must accept both.
      - Both are accumulated, in the order their headers were accepted,
        without a stall and without losing either update. This holds also for
        rows of two packets on the same row four cycles apart.
+   * - two header beats of one chunk taken in the same cycle on the two
+       streams
+     - The header of stream 0 is decided first, and the sums follow that
+       order (section 20.1).
+   * - a packet paused mid-stream on one stream, its slot released and taken
+       by another chunk, and a packet of that chunk on the other stream
+     - The packet of the other stream is not held by the paused one (section
+       20.2).
    * - a command and traffic on one group
      - A command takes effect at one point in the order of headers. A header
        accepted after the command's completion is counted in ``COMPL_COUNT``
@@ -1328,11 +1369,11 @@ testbench must accept both.
        does not. In between the order is free. A modify's flip splits the
        headers the same way into old and new epoch. A command waits until
        every header accepted before its ``CMD_PUSH`` write has been decided,
-       at most the 8 headers that wait for issue, which are decided within the
-       header decision lag of section 15.1. With the command queue otherwise
-       empty and no header waiting, a modify, retire or abort marks its group
-       DRAINING or ABORTING within 64 cycles of the ``CMD_PUSH`` write
-       response.
+       at most the 8 headers of each stream that wait for issue, which are
+       decided within the header decision lag (section 15.1, and 20.5 at two
+       streams). With the command queue otherwise empty and no header waiting
+       on any stream, a modify, retire or abort marks its group DRAINING or
+       ABORTING within 64 cycles of the ``CMD_PUSH`` write response.
    * - two commands on one group
      - They run and complete in push order, with the exceptions of section
        12.4.
@@ -1428,7 +1469,7 @@ A backlog of sent ops after ``m_axis`` has been held, or the releases of an
 abort walk, can hold a header longer, because spawned ops are issued first.
 Ingress still admits no ninth waiting header in that case. Replays of
 child-order groups also take issue slots ahead of headers, and section 19.6
-gives the bound with them.
+gives the bound with them. Section 20.5 gives both bounds at two streams.
 
 
 16  Reset and Initialization
@@ -1439,11 +1480,14 @@ block. Asserting ``rst_n`` at once clears all control state: group states and
 configurations, window maps, slot states and generations, the free list,
 every queue, every counter and every register, which returns to its reset
 value. The buffer contents are kept but never used, because no word is read
-before its chunk has written it. While ``rst_n`` is low ``s_axis_tready``,
-``m_axis_tvalid``, the AXI4-Lite ready and valid outputs and ``irq`` are low.
-A packet in progress on either stream is cut off, so a receiver of
-``m_axis`` can see a packet that ends without ``tlast``. An AXI4-Lite
-transfer in progress is lost.
+before its chunk has written it. While ``rst_n`` is low every bit of
+``s_axis_tready`` and ``m_axis_tvalid``, the AXI4-Lite ready and valid
+outputs and ``irq`` are low. A packet in progress on any ingress or egress
+stream is cut off, so a receiver of ``m_axis`` can see a packet that ends
+without ``tlast``. The part of a packet that an ingress stream had received
+is lost and leaves no count, because the counters are cleared with the rest.
+After the reset every ingress stream takes its next beat as a header beat.
+An AXI4-Lite transfer in progress is lost.
 
 The deassertion of ``rst_n`` is synchronized by two flops, so the block leaves
 reset on the second rising edge of ``clk`` after ``rst_n`` rises. From the
@@ -1451,16 +1495,17 @@ next cycle the AXI4-Lite port accepts reads and writes. An initialization
 sweep then runs for ``max(GROUPS x MAX_WINDOW, SLOTS) + 16`` cycles (16,400
 at the default size). It sets every group FREE, every map copy UNUSED and
 every slot FREE, clears the per-group counters and fills the free list. During
-the sweep ``s_axis_tready`` and ``m_axis_tvalid`` stay low and ``CMD_PUSH``
-answers SLVERR. When the sweep ends, ``STATUS.init_done`` reads 1 and ingress
-opens if ``CTRL.ingress_enable`` is set.
+the sweep every bit of ``s_axis_tready`` and ``m_axis_tvalid`` stays low and
+``CMD_PUSH`` answers SLVERR. When the sweep ends, ``STATUS.init_done`` reads 1
+and each ingress stream opens if its bit of ``CTRL.ingress_enable`` is set.
 
 
 17  Performance Targets
 =======================
 
 The targets below are measured by the tests at the default build
-(``make test``, modules ``test_traffic`` and ``test_header_lag``).
+(``make test``, modules ``test_traffic`` and ``test_header_lag``). They hold
+for one-stream builds, and section 20.4 gives the targets at two streams.
 
 .. list-table::
    :header-rows: 1
@@ -1705,7 +1750,8 @@ configuration (section 13.2).
 ------------------------------------------
 
 The bounds below are built from the terms listed here. Their values are given
-for 1 KiB BF16 contributions at the default build.
+for 1 KiB BF16 contributions at the default build, and section 20.5 gives
+them at two streams.
 
 ==============  =====  ==========================================================
 Term            Value  Meaning
@@ -1778,3 +1824,205 @@ another group's chunk that is released ahead of the group's own adds 2
 cycles. The replay term holds while the sources send each packet without
 pauses. A packet that pauses on ``s_axis`` while its decision waits ahead of
 the replay holds the abort for the length of the pause.
+
+
+20  Two Streams
+===============
+
+A build with ``STREAMS = 2`` has two ingress and two egress streams, each
+``STREAM_BITS`` wide. The streams share the slot-op pipeline, the group
+table, the slot pool, the buffer and the result builder, so the children of a
+group can send on either stream and any packet can target any group. Each
+stream follows sections 4 to 19 as the stream of a one-stream build does,
+apart from the rules of this section.
+
+20.1  Arrival Order
+-------------------
+
+Each ingress stream has its own parser and checker, payload FIFO and header
+queue. A stream holds its ``s_axis_tready`` low on a header beat while 8 of
+its own accepted headers wait for issue, and its own bit of
+``CTRL.ingress_enable`` (section 13.1) closes it between packets.
+
+The headers of both streams are decided in the order in which their header
+beats were taken at the ports. When both streams take a header beat in the
+same cycle, the header of stream 0 is decided first. This is the arrival
+order of section 6.1, so the contributions to one chunk are summed in that
+order whichever stream they came on, and the contributions to an ordered
+chunk are folded or parked in it (section 19.2). A command waits for the
+headers that both streams accepted before its ``CMD_PUSH`` write (section 15).
+
+20.2  Double Rows
+-----------------
+
+The accumulator takes one double row per cycle, rows ``2k`` and ``2k + 1``
+of one packet across ``DP_LANES`` lanes, and a buffer word holds one double
+row. Double row *k* of a slot is in bank ``k mod 4``. The rules of sections
+7, 10.2, 10.3 and 19.4 apply with "row" read as datapath row: the four-phase
+schedule, the forward to the accumulation four cycles behind, the read of the
+stored word eight or more cycles behind, poison, SECDED on every word, and the
+two read offsets of results and replays. An FP8 payload beat is one double
+row (low half row ``2k``) and is presented to the lanes in one cycle. A replay
+reads one double row of its parking slot per cycle.
+
+A packet with an odd row count leaves the high row of its last double row
+unused. That row belongs to no element of the chunk, because every
+contribution to a chunk has the same length. Its words are not checked when
+any unit reads them, so an error in them, injected or not, is never
+corrected, counted or recorded and changes no result.
+
+A packet starts in the accumulator only when its decision has been made and
+every one of its rows is in its stream's payload FIFO. A packet that pauses
+mid-stream therefore holds the later packets of its own stream. It holds a
+packet of the other stream, and the packets behind that one, only when both
+packets belong to one chunk that still owns its slot. A packet of another
+chunk is not held, including one of a chunk that took the slot after the
+paused packet's chunk was released.
+
+20.3  Egress
+------------
+
+Results, copies and notifications leave on either egress stream. The stream
+that carries a packet is free, and so is the order between packets on
+different streams. On each stream, packets leave whole and in the order in
+which their class was decided. A packet is bound to a stream only when it is
+ready to leave, so a held egress stream never stops the other, and while one
+stream is held every packet leaves on the other.
+
+The rest of section 11 applies to both streams together. The class shares of
+section 11.1 count the packets of both streams. A notification counts against
+the notification queue until its beat has been accepted on either stream.
+Egress is held in the sense of sections 11.2 and 11.3 only while both streams
+are held. The "sent" op of a new result, and the deadline that it starts
+(section 8.5), follow the last beat on whichever stream carried it.
+
+20.4  Rates and Targets
+-----------------------
+
+The accumulator starts at most one packet in every four cycles for both
+streams together. A packet of *D* double rows occupies ``4 x ceil(D / 4)``
+cycles from its start. *D* is half the row count rounded up, and the number
+of payload beats for FP8. The rates of back-to-back packets of one size on
+both streams follow from it, as listed below. Each is also limited by the
+ops of section 17, to one packet per ``n`` cycles for both streams together.
+
+=========================  ==================================================
+Packet                     Rate on both streams together
+=========================  ==================================================
+1 to 6 rows                one packet per 4 cycles
+7 or 8 rows                every beat of both streams (1 KiB packets use 8
+                           of every 9 accumulator cycles at 1,024 bits)
+9 to 14 rows (512 bits)    one packet per 8 cycles
+15 or 16 rows (512 bits)   every beat of both streams
+FP8, 1 to 4 beats          one packet per 4 cycles
+FP8, 5 to 8 beats          one packet per 8 cycles
+=========================  ==================================================
+
+FP8 traffic is therefore held by the datapath at two streams as well, with
+the backpressure of section 17.
+
+The targets at two streams are listed below. They are measured at the full
+size with ``STREAMS = 2``. The figures of the 512-bit two-stream build are
+reported beside them and are not held to the targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Target
+     - Condition
+   * - each stream's ``s_axis_tready`` high on at least 97% of cycles while
+       its source has data
+     - 1 KiB BF16 contributions from 16 children in each of 64 active groups,
+       split evenly over both streams with the children of every chunk on
+       both, no egress backpressure, window at most 8, quotas summing to at
+       most ``SLOTS``
+   * - at most 48 cycles from the last beat of the last contribution of a
+       chunk, on either stream, to the first beat of its result, on either
+       stream
+     - the same traffic, for every chunk, also when the last children of all
+       groups send back to back
+   * - FP8 elements taken at no less than 97% of the two-stream BF16 element
+       rate, which is two 512-element packets per 9 cycles
+     - 512-byte E4M3 contributions, otherwise as above
+   * - contribution beats taken on each stream at no less than 97% of the
+       datapath bound, which is 72 beats per 124 cycles
+     - 1 KiB BF16 contributions from 16 children of each child-order group,
+       sent in reverse child order and split as above, with quotas summing to
+       at most ``SLOTS``
+   * - at most 2% fewer contributions accepted per cycle, and no packet lost,
+       in the untouched groups
+     - the BF16 traffic above while 100 reconfiguration commands run on other
+       groups
+   * - every result bit-exact with the transaction model
+     - all traffic, summed in the arrival order of section 20.1 or in child
+       order, including chunks whose contributions arrive on both streams in
+       the same cycle
+   * - one-row packets back to back taken at one packet per 4 cycles for
+       both streams together, and at one packet per ``n`` cycles when that
+       is longer
+     - ``n`` as in section 17
+   * - header decision lag within the bound of section 20.5
+     - the one-row traffic above on both streams, under the conditions of
+       section 15.1
+
+In reverse child order 15 of every 16 contributions are parked and
+replayed, so every chunk costs the accumulator 31 packets of 4 cycles while
+each stream brings 8 packets of 9 beats, which gives the datapath bound.
+
+20.5  Latency, Header Lag and Abort Bounds
+------------------------------------------
+
+The bounds of sections 12.5, 15.1 and 19.6 are built from the same terms at
+two streams. Two kinds of term change. A header or a command can wait behind
+the 8 waiting headers of each stream, and a replay occupies the accumulator
+for half as many cycles, because it reads double rows. The issue and decision
+pipeline, the spawn queue depth, the background share, the replay issue term
+*I* and ``DEC_QUEUE_DEPTH`` are those of a one-stream build. The values below
+are for 1 KiB BF16 contributions at the full size.
+
+**Header lag.** The lag of a header is counted as in section 15.1, under its
+conditions on both streams. It is made up of the terms below.
+
+============================================================  ======
+Term                                                          Cycles
+============================================================  ======
+16 waiting headers, 8 per stream, each with its ack, release  64
+and sent op
+16 spawned ops already queued (the spawn queue depth)         16
+issue and decision pipeline                                   9
+============================================================  ======
+
+The lag is therefore at most 89 cycles. With replays, between two of the 80
+ops counted ahead of a header there is at most one replay or parking release,
+as in section 19.6, so the lag is at most ``89 + 81 = 170`` cycles.
+
+**Latency.** ``N_r`` counts double rows at two streams, so a 1 KiB BF16 replay
+has ``N_r = 4`` and ``D_r = 4``. With *k* replays of a chunk decided after
+its last contribution, the first result beat leaves at most
+
+::
+
+    L_0 + REPLAY_CREDITS x D_r + k x (D_r + I)
+
+cycles after the last beat of that contribution, which is ``64 + 15 k``
+cycles. Each other chunk that has a replay waiting adds ``D_r + 1`` cycles to
+each of the chunk's own replays, as in section 19.6.
+
+**Abort.** The first step of section 12.5 takes up to 8 cycles more, because
+the command also waits for the headers that the second stream accepted
+before its ``CMD_PUSH`` write, at most 8 and one issue slot each. An abort
+therefore completes within ``14 x MAX_WINDOW + 52`` cycles, which is 276
+cycles at the default ``MAX_WINDOW`` of 16, counted and conditioned as in
+section 12.5. The walk, release and completion terms are unchanged. With
+parked entries the bound of section 19.6 becomes
+
+::
+
+    14 x MAX_WINDOW + 52 + 2 x P + 12 x C + R
+
+with *R* as in section 19.6. A replay can now wait behind the packet entries
+of both streams. The streams bring their packets side by side, and two
+packets of any size take the accumulator no more than ``ROWS + 1`` cycles,
+so *R* keeps its value. The bound is ``276 + 2 x P + 12 x C`` cycles without
+a replay in flight and ``611 + 2 x P + 12 x C`` with one.
