@@ -701,11 +701,12 @@ cycles and, while no walk is running, no later than
 ``timeout x 256 + SLOTS + 64`` cycles after the event that set its deadline.
 Seen from the ports, the allocating contribution's header beat on
 ``s_axis`` or the last beat of the result on ``m_axis`` comes at most 32
-cycles before that event. The same slack applies to the re-send interval,
-counted from the last beat of the partial or from the header beat of the
-retransmission that caused the last re-send.
-An expiry is checked again when it executes, so a slot whose state or
-deadline has changed in the meantime is not expired.
+cycles before that event, to which a header adds any time it waits for issue
+behind other headers or ops (section 15.1). The same slack applies to the
+re-send interval, counted from the last beat of the partial or from the
+header beat of the retransmission that caused the last re-send. An expiry is
+checked again when it executes, so a slot whose state or deadline has
+changed in the meantime is not expired.
 
 8.6  Aborts, Marks and Late Notifications
 -----------------------------------------
