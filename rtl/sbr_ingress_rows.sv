@@ -209,20 +209,52 @@ module sbr_ingress_rows
       .wr_data(write_entry)
   );
 
+  // Two stage halves at two streams, so neither holds more flops than the
+  // flow takes as one array
+  localparam int StageHighW = (EntryW > 2 * BeatW) ? BeatW : 0;
+  localparam int StageLowW = EntryW - StageHighW;
+
   sbr_fifo #(
-      .WIDTH(EntryW),
+      .WIDTH(StageLowW),
       .DEPTH(StageDepth)
   ) u_payload_stage (
       .clk  (clk),
       .rst_n(rst_n),
       .push (ram_read_pending),
-      .wdata(ram_read_data),
+      .wdata(ram_read_data[StageLowW-1:0]),
       .full (stage_full),
       .pop  (pay_pop),
-      .rdata(pay_rdata),
+      .rdata(pay_rdata[StageLowW-1:0]),
       .empty(pay_empty),
       .count(stage_count)
   );
+
+  if (StageHighW > 0) begin : g_stage_high
+    logic                   high_full;
+    logic                   high_empty;
+    logic [StageCountW-1:0] high_count;
+
+    sbr_fifo #(
+        .WIDTH(StageHighW),
+        .DEPTH(StageDepth)
+    ) u_payload_stage_high (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (ram_read_pending),
+        .wdata(ram_read_data[EntryW-1:StageLowW]),
+        .full (high_full),
+        .pop  (pay_pop),
+        .rdata(pay_rdata[EntryW-1:StageLowW]),
+        .empty(high_empty),
+        .count(high_count)
+    );
+
+`ifndef SYNTHESIS
+    a_stage_halves_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (high_count == stage_count) && (high_full == stage_full) && (high_empty == pay_empty));
+`endif
+  end
 
   assign pay_out = row_entry_t'(pay_rdata);
 
