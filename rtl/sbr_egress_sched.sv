@@ -249,11 +249,15 @@ module sbr_egress_sched
   logic       [   DataW-1:0] pull_data   [Streams];
   beat_side_t                pull_side   [Streams];
 
-  // At two streams the head is not bound to a stream whose beat was refused
-  // in the last cycle, so it never waits behind a held stream. One stream
-  // still pulls into its skid, which keeps packets back to back.
+  // At two streams the head goes to a stream whose tready was high in the
+  // last cycle, so it never waits on a held stream, idle or not. Only when
+  // every idle stream is held does it go to one of them anyway, because a
+  // sink may wait for tvalid before it raises tready. One stream still pulls
+  // into its skid, which keeps packets back to back.
   logic       [ Streams-1:0] ready_seen;
   logic       [ Streams-1:0] stalled;
+  logic       [ Streams-1:0] stream_idle;
+  logic       [ Streams-1:0] stream_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +268,9 @@ module sbr_egress_sched
   end
 
   assign stalled     = (Streams > 1) ? (m_axis_tvalid & ~ready_seen) : '0;
-  assign stream_free = ~skid_valid & ~in_packet & ~stalled;
+  assign stream_idle = ~skid_valid & ~in_packet & ~stalled;
+  assign stream_open = (Streams > 1) ? (stream_idle & ready_seen) : stream_idle;
+  assign stream_free = (stream_open != '0) ? stream_open : stream_idle;
   assign any_free    = (stream_free != '0);
 
   always_comb begin
@@ -521,6 +527,10 @@ module sbr_egress_sched
 
   a_bind_free_stream :
   assert property (@(posedge clk) disable iff (!rst_n) (first_pull & ~stream_free) == '0);
+
+  a_bind_open_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_open != '0 |-> (first_pull & ~stream_open) == '0);
 
   a_bind_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(dispatch && pull_skip));

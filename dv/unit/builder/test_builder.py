@@ -481,13 +481,13 @@ async def test_full_rate(dut):
         f"both streams busy in only {bench.both_busy} cycles"
 
 
-@cocotb.test()
-async def test_held_stream(dut):
-    """Stream 1 held for a long time: stream 0 keeps sending every later packet."""
-    bench = Bench(dut, 0xB1D2)
+async def held_stream(dut, held, seed):
+    """One stream held for a long time: the other keeps sending every later packet."""
+    other = 1 - held
+    bench = Bench(dut, seed)
     await bench.start()
     hold_cycles = 3000
-    bench.hold = [False, True]
+    bench.hold = [stream == held for stream in range(STREAMS)]
     for index in range(80):
         bench.add_result()
         if index % 8 == 0:
@@ -497,14 +497,27 @@ async def test_held_stream(dut):
         await FallingEdge(dut.clk)
     during = [(stream, item) for stream, item, cycle in bench.done]
     stuck = len(bench.expected)
-    assert all(stream == 0 for stream, _ in during), "a packet left on the held stream"
-    # At most the packet bound to stream 1 before it was held waits for it
-    assert stuck <= 1, f"{stuck} packets still waiting while stream 0 was free"
-    assert len(during) >= 80, f"only {len(during)} packets left stream 0 during the hold"
-    bench.hold = [False, False]
+    assert all(stream == other for stream, _ in during), "a packet left on the held stream"
+    # At most the packet bound to the held stream before it was held waits for it
+    assert stuck <= 1, f"{stuck} packets still waiting while stream {other} was free"
+    assert len(during) >= 80, f"only {len(during)} packets left stream {other} during the hold"
+    bench.hold = [False] * STREAMS
     await bench.drain(5000)
-    bench.check("held stream")
+    bench.check(f"stream {held} held")
+    return bench
+
+
+@cocotb.test()
+async def test_held_stream(dut):
+    """Stream 1 held: the packet bound to it before the hold leaves once it opens."""
+    bench = await held_stream(dut, 1, 0xB1D2)
     assert any(stream == 1 for stream, _, _ in bench.done), "the held packet never left"
+
+
+@cocotb.test()
+async def test_held_first_stream(dut):
+    """Stream 0 held while idle: no packet is bound to it ahead of the open stream."""
+    await held_stream(dut, 0, 0xB1D5)
 
 
 @cocotb.test()
@@ -579,4 +592,4 @@ def test_builder():
             plusargs=["+verilator+rand+reset+2", "+verilator+seed+37"],
         )
         total, failed = cocotb_runner.get_results(results)
-        assert total == 5 and failed == 0, f"{stream_bits} bits: {failed} of {total} failed"
+        assert total == 6 and failed == 0, f"{stream_bits} bits: {failed} of {total} failed"
