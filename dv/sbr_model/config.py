@@ -26,6 +26,11 @@ class Config:
         return self.stream_bits // 16
 
     @property
+    def dp_lanes(self):
+        """Lanes of one datapath row: a double row at two streams."""
+        return self.lanes * self.streams
+
+    @property
     def rows(self):
         return 8192 // self.stream_bits
 

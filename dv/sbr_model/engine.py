@@ -638,7 +638,7 @@ class Engine:
         lane = (value >> 14) & 0x7F
         bits = {bit_a} | ({bit_b} if two else set())
         bits = {b for b in bits if b < CODEWORD_BITS}
-        if lane >= self.config.lanes or not bits:
+        if lane >= self.config.dp_lanes or not bits:
             self.inject = "used"
         else:
             self.inject = (lane, len(bits) > 1)

@@ -225,8 +225,8 @@ class EccErrors(SbrTest):
         await self.drained(300)
         self.send(10, 1, 0, P, retransmit=1, port=0x77)
         await self.drained(300)
-        # a lane past LANES, or a bit past 38, corrupts nothing
-        if self.config.lanes == 32:
+        # a lane past DP_LANES, or a bit past 38, corrupts nothing
+        if self.config.dp_lanes == 32:
             await self.csr.inject(inject_word(40, 4))
         else:
             await self.csr.inject(inject_word(5, 45))
