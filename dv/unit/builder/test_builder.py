@@ -509,9 +509,9 @@ async def held_stream(dut, held, seed):
 
 @cocotb.test()
 async def test_held_stream(dut):
-    """Stream 1 held: the packet bound to it before the hold leaves once it opens."""
+    """Stream 1 held from the start: no packet is bound to it while stream 0 is free."""
     bench = await held_stream(dut, 1, 0xB1D2)
-    assert any(stream == 1 for stream, _, _ in bench.done), "the held packet never left"
+    assert all(stream == 0 for stream, _, _ in bench.done), "a packet was bound to the held stream"
 
 
 @cocotb.test()
