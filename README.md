@@ -37,7 +37,7 @@ their own sections (FP8 inputs, child-order mode).
                  reliability unit --> expiries                   v   |
                                                        aggregation buffer (4 banks, SECDED)
                                                                  |
-                 reliability unit (copies, notifications) --> result builder (3 buffers)
+                 reliability unit (copies, notifications) --> result builder (3 or 5 buffers)
                                                                  |
                                                    egress WRR --> m_axis
  s_axil <--> register block <--> command engine, counters, event queue --> irq
@@ -48,6 +48,8 @@ their own sections (FP8 inputs, child-order mode).
 - One 1,024-bit (or 512-bit) ingress stream with `tkeep` and a `tuser` of
   source port and length; one egress stream tagged with a unicast port or a
   multicast group.
+- A second ingress and egress stream at `SBR_STREAMS=2`, for 786 Gb/s at
+  1,024 bits, over a double-row datapath (second stream).
 - 1,024 slots of 2 KiB, 1,024 groups of up to 64 children, windows of up to
   16 chunks per group, per-group quotas over a shared pool.
 - One ordered slot-op pipeline (group table, slot allocator, tracker) at one
@@ -83,6 +85,7 @@ A build is chosen by defines; without them the build is full size.
 | `SBR_MAX_CHILDREN` | 64 | 4 to 64 |
 | `SBR_STREAM_BITS` | 1024 | 512 or 1024 |
 | `SBR_MAX_WINDOW` | 16 | 2 to 16 |
+| `SBR_STREAMS` | 1 | 1 or 2 |
 
 The builds below are listed once in `dv/builds.txt`, which the Makefile and
 the top-level runner both read. Every build is linted, elaborated and tested
@@ -550,8 +553,49 @@ Every unit that the change touched, synthesized alone at 128 slots and 128
 groups (`syn/synth.sh MODULE` with `SBR_UNIT_IO=1`), keeps its worst stage at
 or below 1,500 ps, the largest being `sbr_slot_alloc` at 1,369.2 ps.
 `make gate` passed on revision fa79795, whose RTL is that of b72049e
-(544,168 cells). `make synth` at full size has no result on this RTL yet (known issues). No unit was laid out on this RTL (known
+(544,168 cells). `make synth` at full size on revision ca10025, whose RTL is that of b72049e, keeps 777.9 ps of worst setup slack, and every path group at least that (1,182,098 cells, 855 macros). No unit was laid out on this RTL (known
 issues). The details are in `syn/README.rst` section 8.
+
+## Second stream
+
+A build with `SBR_STREAMS=2` takes two ingress streams and drives two egress
+streams (`doc/interface.rst` section 20). Every `s_axis_*` and `m_axis_*`
+signal is a packed vector with the stream index outermost, so a one-stream
+build keeps the release's ports. Each stream has its own parser, checker,
+payload FIFO, header queue and `CTRL.ingress_enable` bit, and a FIFO of
+stream numbers issues headers in the order their header beats were taken.
+The accumulator and the buffer work on double rows of `2 x LANES` lanes, and
+a dispatcher starts the oldest ready decision among the two stream queues and
+the replay queue, with the same-slot rule on slot and generation. The
+builder has five packet buffers in one pool, and a packet is bound to an
+egress stream only when it is presented. Global counters count packets in and
+out per stream, and `STATUS` reports the stream count. At two streams and full
+size a buffer bank maps to `fakeram7_256x256` macros, 20 wide and 4 deep.
+
+The `test_streams` cases at the `dual` build were run on revision 047726a,
+before the egress binding fix of e9c4899, with these results (SBR_ONLY=dual-test_streams):
+
+| Case | Result | Target |
+|---|---|---|
+| FullRate | acceptance 100% on each stream, worst latency 39 cycles | 97%, 48 |
+| BurstLatency | worst latency 43 cycles, header lag 15 | 48 |
+| Fp8Rate | 112.5% of the BF16 element rate, worst latency 42 | 97% |
+| LagTwoStreams, LagAloneTwoStreams, LagReplaysTwoStreams | worst header lag 36, 9 and 36 cycles | 89, 89, 170 |
+| AbortTwoStreams | 148 cycles | 276 |
+| ReplayLatency | 26 cycles with no replay, 170 with 15 | 64 + 15k |
+| ReverseOrderRate, Churn, SameCycle, HeldEgress, PausedStaleSlot, IngressEnablePerStream, ResetMidPacket | pass | |
+
+At `dual_small` (512 bits) BurstLatency reads 46 cycles and AbortTwoStreams
+132 cycles. The final revision's figures are those of its `.ci/run`.
+
+The buffer synthesized alone at full size and two streams keeps its worst
+stage at 1,246.5 ps with 320 macros (`syn/README.rst` section 9). Synthesized
+alone at 128 slots and 128 groups and two streams
+(`SYNTH_BUILD=dual SBR_UNIT_IO=1 syn/synth.sh MODULE`, revision e24c844),
+`sbr_ingress` reaches 657.3 ps (revision ed27613), `sbr_egress_sched` 817.0 ps,
+`sbr_arrival_order` 704.6 ps and `sbr_counters` 1,367.0 ps, while
+`sbr_accum_ctrl` (1,542.6 ps) and `sbr_result_builder` (1,690.7 ps) miss the
+1,500 ps stage limit (known issues).
 
 ## Known issues
 
@@ -560,6 +604,10 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
+| Two-stream unit stages | Synthesized alone at two streams (revision e24c844, 128 slots and 128 groups), `sbr_accum_ctrl` has a 1,542.6 ps stage from the registered lane error flags of a double row through their count to the ECC record FIFO, and `sbr_result_builder` a 1,690.7 ps stage from the check-stage row tag through the count of 128 lane flags to the ECC FIFO count. Both must be split so that the count of the two rows is registered before the FIFO. One attempt was made at these figures. |
+| Second stream not closed | At two streams `make synth` at full size, the layouts, the formal harnesses, mutant rows on the new lines, cover points of the two-stream cases and the gate-level run have not been run. The per-stream payload RAM at 1,024 bits takes about 45 `fakeregfile_32x46` macros per stream, not yet synthesized at full size, and `sbr_arrival_order` is not in `PNR_UNITS`. |
+| Reverse order latency at two streams | `test_streams` ReverseOrderRate at `dual` passed, but its worst chunk latency read 10,227 cycles, which the case does not judge. Its cause was not traced. |
+| Held egress check | `test_streams` HeldEgress counts every cycle a packet is presented on the held stream. The binding uses the registered `tready`, so a packet bound in the cycle the sink is paused stays presented for the whole hold and fails the case. It passes with the current seeds. The specification states no bound for this. |
 | Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build), with the minimum input delays taken from the unit's own clock tree (`syn/README.rst` section 3). The first, revision 712bcb9, stopped in clock tree synthesis: the flow's separate macro tree reached the macros up to 180 ps after the flops that drive their write pins, and hold repair stopped at -145.6 ps (TNS -54.0 ns) when its 19,976 buffers reached the flow's buffer limit (RSZ-0060). The second, revision e1dce0e, with one clock tree over macros and flops, routed with no router violation and no unrouted net and met setup at both corners and hold at WC (507.1 ps WC setup, 54.9 ps WC hold, 810.2 ps BC setup), but has -30.0 ps of hold slack at BC, which is the best figure. Sixteen endpoints miss at BC (TNS -66.7 ps): the reset removal of one read-flag flop (`rmw_rd_ded`) at -30.0 ps, and 15 write-data flops fed from the ports at -7.0 ps or less. Hold was repaired to a 20 ps margin with the delay measured after clock tree synthesis (-64.0 ps), and on the routed tree the delay is -76.0 ps and the latencies moved by up to 142 ps, so the repair margin did not cover the shift. A third layout, revision 4cf8c25, measured the delay again on the globally routed design just before the repair of that step (`syn/port_hold_grt.tcl`) and repaired hold to a 50 ps margin. After clock tree synthesis (delay -64.0 ps), 7,659 endpoints were below that margin (worst -130.7 ps), and the repair stopped with -67.4 ps at BC on macro write-data pins of one column after 18,187 buffers, short of its margin (RSZ-0064); the reset removal endpoints were at 52.3 ps. After global routing the delay was -72.9 ps (reference flop at 406.2 ps and earliest sink at 357.1 ps at BC), 2,314 endpoints were below the margin (worst -54.6 ps), and the repair brought every endpoint to 50.0 ps with 534 buffers in 113 minutes. The flow's hold repair acts on removal checks: a four-flop block laid out the same way took hold buffers on its reset port path up to the margin. The layout was stopped before detailed routing, because it could not finish within the time set for this release, so it has no sign-off figures, and -30.0 ps at BC (e1dce0e) stays the best figure. |
 | `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, at most two at a time, and each unit's revision is listed in the table above and in `syn/README.rst` section 5.3. The reports of units laid out before this release are not kept, so `syn/pnr_report.sh` can read only the units laid out on it. |
 | Stages across unit boundaries | Fifty-four register-to-register stages pass through one or more units without a register, so per-unit layout does not time them as one path. The longest is 1,415.9 ps before wires, from the builder's `res_backlog` through the egress grant and the builder's read start to egress. Twenty-nine of the listed figures, among them every stage through `sbr_op_issue` that touches a changed unit and the eight that start at `init_done`, were not recomputed on this release. Each is listed with its figure and its revision in `syn/README.rst` section 5.2. |
@@ -580,5 +628,4 @@ review or a feature not built, with its reason.
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
-| Full-size synthesis at one op per cycle | `make synth` at full size was started on revision 4078ead, whose RTL is that of b72049e, and had not finished its technology mapping when this revision was written, so the one-op-per-cycle RTL has no full-size slack figure. The last full-size figure is that of the child-order revision, 892.4 ps (revision 2b57394). Every changed unit alone keeps its worst stage at or below 1,500 ps (`syn/README.rst` section 8.2). |
 | Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model has no one-op-per-cycle run with child-order aborts, whose run did not fit in five minutes, and its bounds at one op per cycle are derived, not timed (`model/README.rst` section 5). |
