@@ -7,18 +7,18 @@ module sbr_cover_narrow
 #(
     parameter sbr_cfg_t CFG = SBR_CFG
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   row_valid,
-    input dtype_e                                 dtype,
-    input logic                                   row_high,
-    input logic                                   row_last,
-    input logic   [        CFG.STREAM_BITS/8-1:0] row_keep,
-    input logic   [CFG.STREAM_BITS/16*WORD_W-1:0] row_in,
-    input logic   [                   WORD_W-1:0] row_out  [CFG.STREAM_BITS/16]
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              row_valid,
+    input dtype_e                            dtype,
+    input logic                              row_high,
+    input logic                              row_last,
+    input logic   [   CFG.STREAM_BITS/8-1:0] row_keep,
+    input logic   [dp_lanes(CFG)*WORD_W-1:0] row_in,
+    input logic   [              WORD_W-1:0] row_out  [dp_lanes(CFG)]
 );
 
-  localparam int Lanes = CFG.STREAM_BITS / 16;
+  localparam int Lanes = dp_lanes(CFG);
 
   // Lane classes of the bytes that leave, one lane per kept byte
   logic [Lanes-1:0] e4m3_overflow;

@@ -41,7 +41,7 @@ module sbr_agg_buffer_tb
     input  logic              inject_two_bits,
     input  logic [       5:0] inject_bit_a,
     input  logic [       5:0] inject_bit_b,
-    input  logic [       5:0] inject_lane,
+    input  logic [       6:0] inject_lane,
     output logic              inject_used
 );
 
