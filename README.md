@@ -572,21 +572,25 @@ egress stream only when it is presented. Global counters count packets in and
 out per stream, and `STATUS` reports the stream count. At two streams and full
 size a buffer bank maps to `fakeram7_256x256` macros, 20 wide and 4 deep.
 
-The `test_streams` cases at the `dual` build were run on revision 047726a,
-before the egress binding fix of e9c4899, with these results (SBR_ONLY=dual-test_streams):
+The `.ci/run` of revision 269e240 passed every case of `test_streams` at the
+`dual` build, with these figures (`SBR_ONLY=dual-test_streams`):
 
 | Case | Result | Target |
 |---|---|---|
-| FullRate | acceptance 100% on each stream, worst latency 39 cycles | 97%, 48 |
-| BurstLatency | worst latency 43 cycles, header lag 15 | 48 |
-| Fp8Rate | 112.5% of the BF16 element rate, worst latency 42 | 97% |
+| FullRate | acceptance 100% on each stream, worst latency 39 cycles (mean 37.2) | 97%, 48 |
+| BurstLatency | worst latency 43 cycles (mean 37.9), worst header lag 15 | 48 |
+| Fp8Rate | 112.5% of the two-stream BF16 element rate, worst latency 42 | 97% |
+| ReverseOrderRate | 104.9% and 104.0% of the datapath bound on streams 0 and 1 | 97% |
+| Churn | throughput ratio 0.9999, no drop in running groups | 2% |
 | LagTwoStreams, LagAloneTwoStreams, LagReplaysTwoStreams | worst header lag 36, 9 and 36 cycles | 89, 89, 170 |
 | AbortTwoStreams | 148 cycles | 276 |
 | ReplayLatency | 26 cycles with no replay, 170 with 15 | 64 + 15k |
-| ReverseOrderRate, Churn, SameCycle, HeldEgress, PausedStaleSlot, IngressEnablePerStream, ResetMidPacket | pass | |
+| SameCycle, HeldEgress, PausedStaleSlot, IngressEnablePerStream, ResetMidPacket | pass | |
 
 At `dual_small` (512 bits) BurstLatency reads 46 cycles and AbortTwoStreams
-132 cycles. The final revision's figures are those of its `.ci/run`.
+132 cycles. The same run passed every one-stream module at `dual` and
+`dual_small`, with line coverage at 99.16% (822 of 829), branch coverage at
+98.50% (1,317 of 1,337) and 138 of 138 cover points.
 
 The buffer synthesized alone at full size and two streams keeps its worst
 stage at 1,246.5 ps with 320 macros (`syn/README.rst` section 9). Synthesized
@@ -606,7 +610,7 @@ review or a feature not built, with its reason.
 |---|---|
 | Two-stream unit stages | Synthesized alone at two streams (revision e24c844, 128 slots and 128 groups), `sbr_accum_ctrl` has a 1,542.6 ps stage from the registered lane error flags of a double row through their count to the ECC record FIFO, and `sbr_result_builder` a 1,690.7 ps stage from the check-stage row tag through the count of 128 lane flags to the ECC FIFO count. Both must be split so that the count of the two rows is registered before the FIFO. One attempt was made at these figures. |
 | Second stream not closed | At two streams `make synth` at full size, the layouts, the formal harnesses, mutant rows on the new lines, cover points of the two-stream cases and the gate-level run have not been run. The per-stream payload RAM at 1,024 bits takes about 45 `fakeregfile_32x46` macros per stream, not yet synthesized at full size, and `sbr_arrival_order` is not in `PNR_UNITS`. |
-| Reverse order latency at two streams | `test_streams` ReverseOrderRate at `dual` passed, but its worst chunk latency read 10,227 cycles, which the case does not judge. Its cause was not traced. |
+| Reverse order latency at two streams | `test_streams` ReverseOrderRate at `dual` passes its rate, but its worst chunk latency reads 10,227 cycles (mean 8,707), which the case does not judge. Its cause was not traced. |
 | Held egress check | `test_streams` HeldEgress counts every cycle a packet is presented on the held stream. The binding uses the registered `tready`, so a packet bound in the cycle the sink is paused stays presented for the whole hold and fails the case. It passes with the current seeds. The specification states no bound for this. |
 | Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build), with the minimum input delays taken from the unit's own clock tree (`syn/README.rst` section 3). The first, revision 712bcb9, stopped in clock tree synthesis: the flow's separate macro tree reached the macros up to 180 ps after the flops that drive their write pins, and hold repair stopped at -145.6 ps (TNS -54.0 ns) when its 19,976 buffers reached the flow's buffer limit (RSZ-0060). The second, revision e1dce0e, with one clock tree over macros and flops, routed with no router violation and no unrouted net and met setup at both corners and hold at WC (507.1 ps WC setup, 54.9 ps WC hold, 810.2 ps BC setup), but has -30.0 ps of hold slack at BC, which is the best figure. Sixteen endpoints miss at BC (TNS -66.7 ps): the reset removal of one read-flag flop (`rmw_rd_ded`) at -30.0 ps, and 15 write-data flops fed from the ports at -7.0 ps or less. Hold was repaired to a 20 ps margin with the delay measured after clock tree synthesis (-64.0 ps), and on the routed tree the delay is -76.0 ps and the latencies moved by up to 142 ps, so the repair margin did not cover the shift. A third layout, revision 4cf8c25, measured the delay again on the globally routed design just before the repair of that step (`syn/port_hold_grt.tcl`) and repaired hold to a 50 ps margin. After clock tree synthesis (delay -64.0 ps), 7,659 endpoints were below that margin (worst -130.7 ps), and the repair stopped with -67.4 ps at BC on macro write-data pins of one column after 18,187 buffers, short of its margin (RSZ-0064); the reset removal endpoints were at 52.3 ps. After global routing the delay was -72.9 ps (reference flop at 406.2 ps and earliest sink at 357.1 ps at BC), 2,314 endpoints were below the margin (worst -54.6 ps), and the repair brought every endpoint to 50.0 ps with 534 buffers in 113 minutes. The flow's hold repair acts on removal checks: a four-flop block laid out the same way took hold buffers on its reset port path up to the margin. The layout was stopped before detailed routing, because it could not finish within the time set for this release, so it has no sign-off figures, and -30.0 ps at BC (e1dce0e) stays the best figure. |
 | `make pnr` as one target | `make pnr` has not been run as one target on this release. Its units were laid out one by one by `syn/pnr.sh`, the script the target calls, at most two at a time, and each unit's revision is listed in the table above and in `syn/README.rst` section 5.3. The reports of units laid out before this release are not kept, so `syn/pnr_report.sh` can read only the units laid out on it. |
