@@ -78,42 +78,44 @@ module sbr_alloc_formal
   // Units under test
   // ==========================================================================
 
-  logic                       g2a_valid;
-  g2a_t                       g2a;
-  g2a_t                       unused_g2a;
-  logic                       unused_g2a_valid;
-  logic         [GROUP_W-1:0] grp_rd_group;
-  group_state_e               grp_rd_state;
-  logic                       grp_rd_ptr;
-  logic                       grp_wr_valid;
-  logic         [GROUP_W-1:0] grp_wr_group;
-  group_state_e               grp_wr_state;
-  logic                       grp_wr_ptr;
-  logic                       newest_wr_valid;
-  logic         [GROUP_W-1:0] newest_wr_group;
-  logic                       newest_wr_all;
-  logic         [  POS_W-1:0] newest_wr_pos;
-  logic                       newest_wr_set;
-  logic         [  SEQ_W-1:0] newest_wr_seq;
-  logic                       init_done;
-  logic         [  GEN_W-1:0] slot_gen           [CFG.SLOTS];
-  logic                       release_valid;
-  logic         [   SLOT_W:0] free_slots;
-  logic                       gap_ready;
+  logic                          g2a_valid;
+  g2a_t                          g2a;
+  g2a_t                          unused_g2a;
+  logic                          unused_g2a_valid;
+  logic         [   GROUP_W-1:0] grp_rd_group;
+  group_state_e                  grp_rd_state;
+  logic                          grp_rd_ptr;
+  logic                          grp_wr_valid;
+  logic         [   GROUP_W-1:0] grp_wr_group;
+  group_state_e                  grp_wr_state;
+  logic                          grp_wr_ptr;
+  logic                          newest_wr_valid;
+  logic         [   GROUP_W-1:0] newest_wr_group;
+  logic                          newest_wr_all;
+  logic         [     POS_W-1:0] newest_wr_pos;
+  logic                          newest_wr_set;
+  logic         [     SEQ_W-1:0] newest_wr_seq;
+  logic                          init_done;
+  logic         [     GEN_W-1:0] slot_gen           [ CFG.SLOTS];
+  logic         [GEN_WRITES-1:0] gen_write_valid;
+  logic         [    SLOT_W-1:0] gen_write_slot     [GEN_WRITES];
+  logic                          release_valid;
+  logic         [      SLOT_W:0] free_slots;
+  logic                          gap_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs for the tracker, the command engine and software, not looked at here
-  logic                       a2t_valid;
-  a2t_t                       a2t;
-  logic         [ SLOT_W-1:0] release_slot;
-  logic                       cmd_rsp_valid;
-  cmd_rsp_t                   cmd_rsp;
-  logic                       idle_valid;
-  logic         [GROUP_W-1:0] idle_group;
-  group_state_e               status_state;
-  logic                       status_child_order;
-  logic                       gap_valid;
-  logic         [QUOTA_W-1:0] status_rd_used;
-  logic         [QUOTA_W-1:0] status_rd_quota;
+  logic                          a2t_valid;
+  a2t_t                          a2t;
+  logic         [    SLOT_W-1:0] release_slot;
+  logic                          cmd_rsp_valid;
+  cmd_rsp_t                      cmd_rsp;
+  logic                          idle_valid;
+  logic         [   GROUP_W-1:0] idle_group;
+  group_state_e                  status_state;
+  logic                          status_child_order;
+  logic                          gap_valid;
+  logic         [   QUOTA_W-1:0] status_rd_used;
+  logic         [   QUOTA_W-1:0] status_rd_quota;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Group state flops only, as both configuration copies and the newest
@@ -169,6 +171,8 @@ module sbr_alloc_formal
       .a2t_valid      (a2t_valid),
       .a2t            (a2t),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .release_valid  (release_valid),
       .release_slot   (release_slot),
       .cmd_rsp_valid  (cmd_rsp_valid),
@@ -1087,6 +1091,40 @@ module sbr_alloc_formal
 
   assign stage_rows = &stage_terms;
 
+  // A slot's generation changes exactly in the cycles whose generation
+  // writes name it, so a consumer can watch the writes instead of the array
+  logic [    GEN_W-1:0] gen_q         [CFG.SLOTS];
+  logic [CFG.SLOTS-1:0] gen_written_q;
+  logic                 gen_reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_written_q <= '0;
+      for (int i = 0; i < CFG.SLOTS; i++) begin
+        gen_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < CFG.SLOTS; i++) begin
+        gen_q[i]         <= slot_gen[i];
+        gen_written_q[i] <= 1'b0;
+        for (int w = 0; w < GEN_WRITES; w++) begin
+          if (gen_write_valid[w] && (32'(gen_write_slot[w]) == i)) begin
+            gen_written_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    gen_reported = 1'b1;
+    for (int i = 0; i < CFG.SLOTS; i++) begin
+      if ((gen_q[i] != slot_gen[i]) != gen_written_q[i]) begin
+        gen_reported = 1'b0;
+      end
+    end
+  end
+
   // Decisions of the op one cycle ahead
   logic                alloc_q;
   logic [ GROUP_W-1:0] alloc_group_q;
@@ -1190,6 +1228,7 @@ module sbr_alloc_formal
       p_prel_held : assert (prel_held);
       p_pipeline_state : assert (pipeline_state);
       p_stage_rows : assert (stage_rows);
+      p_gen_reported : assert (gen_reported);
 `ifdef SBR_FORMAL_NORMAL
       p_normal_quiet : assert (normal_quiet);
 `endif
@@ -1297,6 +1336,9 @@ module sbr_alloc_formal
 
   a_stage_rows :
   assert property (@(posedge clk) disable iff (!rst_n) stage_rows);
+
+  a_gen_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_reported);
 
 `endif
 

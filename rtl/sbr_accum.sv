@@ -30,9 +30,11 @@ module sbr_accum
     output logic                    packet_retire [CFG.STREAMS],
 
     // Header decisions
-    input logic                  dec_valid,
-    input decision_t             dec,
-    input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
+    input logic                       dec_valid,
+    input decision_t                  dec,
+    input logic      [     GEN_W-1:0] slot_gen       [ CFG.SLOTS],
+    input logic      [GEN_WRITES-1:0] gen_write_valid,
+    input logic      [    SLOT_W-1:0] gen_write_slot [GEN_WRITES],
 
     // Buffer read-modify-write
     output logic                                 rmw_rd_valid,
@@ -70,6 +72,7 @@ module sbr_accum
     output logic      poison_valid,
     input  logic      poison_ready,
     output slot_ref_t poison_ref,
+    input  logic      evt_room,
     output logic      evt_valid,
     output cnt_evt_t  evt
 );
@@ -121,6 +124,8 @@ module sbr_accum
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
       .rmw_rd_low_only(rmw_rd_low_only),
@@ -158,6 +163,7 @@ module sbr_accum
       .poison_valid   (poison_valid),
       .poison_ready   (poison_ready),
       .poison_ref     (poison_ref),
+      .evt_room       (evt_room),
       .evt_valid      (evt_valid),
       .evt            (evt)
   );

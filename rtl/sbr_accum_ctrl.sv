@@ -29,9 +29,11 @@ module sbr_accum_ctrl
     output logic packet_retire [CFG.STREAMS],
 
     // Header decisions
-    input logic                  dec_valid,
-    input decision_t             dec,
-    input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
+    input logic                       dec_valid,
+    input decision_t                  dec,
+    input logic      [     GEN_W-1:0] slot_gen       [ CFG.SLOTS],
+    input logic      [GEN_WRITES-1:0] gen_write_valid,
+    input logic      [    SLOT_W-1:0] gen_write_slot [GEN_WRITES],
 
     // Buffer read-modify-write addresses
     output logic      rmw_rd_valid,
@@ -79,6 +81,7 @@ module sbr_accum_ctrl
     output logic      poison_valid,
     input  logic      poison_ready,
     output slot_ref_t poison_ref,
+    input  logic      evt_room,
     output logic      evt_valid,
     output cnt_evt_t  evt
 );
@@ -130,6 +133,8 @@ module sbr_accum_ctrl
     logic              complete;
     logic [SLOT_W-1:0] slot;
     logic [GEN_W-1:0]  gen;
+    logic [SLOT_W-1:0] chunk_slot;
+    logic [GEN_W-1:0]  chunk_gen;
     red_op_e           opcode;
     dtype_e            dtype;
     pkt_meta_t         meta;
@@ -178,6 +183,8 @@ module sbr_accum_ctrl
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .cur_valid      (cur_valid),
       .cur            (cur),
       .cur_row        (cur_row),
@@ -232,6 +239,8 @@ module sbr_accum_ctrl
           complete: cur.complete,
           slot: cur.slot,
           gen: cur.gen,
+          chunk_slot: cur.park ? cur.park_slot : cur.slot,
+          chunk_gen: cur.park ? cur.park_gen : cur.gen,
           opcode: cur.opcode,
           dtype: cur.dtype,
           meta: cur.meta,
@@ -397,7 +406,7 @@ module sbr_accum_ctrl
       .clk         (clk),
       .rst_n       (rst_n),
       .x_valid     (ctl_x.valid),
-      .x_slot      (ctl_x.slot),
+      .x_chunk_slot(ctx[ctl_x.tag].chunk_slot),
       .x_first     (ctl_x.first),
       .x_last      (ctl_x.last),
       .x_pad       (ctl_x.pad),
@@ -405,7 +414,7 @@ module sbr_accum_ctrl
       .x_forward   (ctl_x.forward),
       .x_replay    (ctl_x.replay),
       .x_overwrite (ctx[ctl_x.tag].overwrite),
-      .x_gen       (ctx[ctl_x.tag].gen),
+      .x_chunk_gen (ctx[ctl_x.tag].chunk_gen),
       .x_group     (ctx[ctl_x.tag].meta.group),
       .x_seq       (ctx[ctl_x.tag].meta.seq),
       .x_sbe       (x_sbe),
@@ -427,6 +436,7 @@ module sbr_accum_ctrl
       .poison_valid(poison_valid),
       .poison_ready(poison_ready),
       .poison_ref  (poison_ref),
+      .evt_room    (evt_room),
       .evt_valid   (evt_valid),
       .evt         (evt)
   );
@@ -467,18 +477,33 @@ module sbr_accum_ctrl
     end
   end
 
+  // Edges since reset, so that no $past reaches back across a short reset
+  localparam int PastDepth = (RMW_LOOP > TakeToX + 2) ? RMW_LOOP : TakeToX + 2;
+
+  logic [PastDepth-1:0] past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[PastDepth-2:0], 1'b1};
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   a_read_at_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       rmw_rd_valid |-> rmw_rd_addr.row[1:0] == phase);
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[RMW_LOOP-1] |-> rmw_wr_valid == $past(
       rmw_rd_valid, RMW_LOOP
   ));
 
   a_write_address :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid |-> rmw_wr_addr == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[RMW_LOOP-1] && rmw_wr_valid |-> rmw_wr_addr == $past(
       rmw_rd_addr, RMW_LOOP
   ));
 
@@ -493,7 +518,7 @@ module sbr_accum_ctrl
   // The parked word meets its row at X, from the read bound to its take
   a_parked_word_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_x.valid && ctl_x.replay && !ctl_x.park_late |-> $past(
+      past_valid[TakeToX] && ctl_x.valid && ctl_x.replay && !ctl_x.park_late |-> $past(
       rep_rd_valid, TakeToX + 1
   ) && $past(
       rep_rd_addr.slot, TakeToX + 1
@@ -503,7 +528,7 @@ module sbr_accum_ctrl
 
   a_parked_word_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_x.valid && ctl_x.replay && ctl_x.park_late |-> $past(
+      past_valid[TakeToX+1] && ctl_x.valid && ctl_x.replay && ctl_x.park_late |-> $past(
       rep_rd_valid, TakeToX + 2
   ) && $past(
       rep_rd_addr.slot, TakeToX + 2

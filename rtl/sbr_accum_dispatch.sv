@@ -12,9 +12,11 @@ module sbr_accum_dispatch
     input logic rst_n,
 
     // Decisions in issue order
-    input logic                  dec_valid,
-    input decision_t             dec,
-    input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
+    input logic                       dec_valid,
+    input decision_t                  dec,
+    input logic      [     GEN_W-1:0] slot_gen       [ CFG.SLOTS],
+    input logic      [GEN_WRITES-1:0] gen_write_valid,
+    input logic      [    SLOT_W-1:0] gen_write_slot [GEN_WRITES],
 
     // Whole packet at the head of each row port, and ports the take is on
     input logic row_whole[CFG.STREAMS],
@@ -23,6 +25,7 @@ module sbr_accum_dispatch
     // Next decision to start
     output logic      next_valid,
     output decision_t next,
+    output logic      next_stale,
     input  logic      next_pop,
 
     // Replay queue head, for the parking prefetch
@@ -98,6 +101,34 @@ module sbr_accum_dispatch
   end
 
   // ==========================================================================
+  // Generation watch
+  // ==========================================================================
+
+  // A waiting decision goes stale at the first change of its slot's
+  // generation after it was decided, and stays stale, so a generation that
+  // wraps back to the same value while a stream pauses never matches again.
+  // Generation writes name their slot, so each entry compares slot numbers
+  // and the generation select is needed only for the decision pushed.
+  logic                push_written;
+  logic                push_stale;
+  logic [MaxDepth-1:0] written      [Queues];
+  logic [MaxDepth-1:0] stale        [Queues];
+  logic [  Queues-1:0] head_stale;
+
+  function automatic logic slot_written(logic [GEN_WRITES-1:0] write_valid,
+                                        logic [SLOT_W-1:0] write_slot[GEN_WRITES],
+                                        logic [SLOT_W-1:0] slot);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < GEN_WRITES; w++) begin
+      if (write_valid[w] && (write_slot[w] == slot)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // ==========================================================================
   // Queues
   // ==========================================================================
 
@@ -120,6 +151,17 @@ module sbr_accum_dispatch
     key_in.slot   = dec.slot;
     key_in.gen    = dec.gen;
     key_in.age    = issue_age;
+  end
+
+  assign push_written = slot_written(gen_write_valid, gen_write_slot, dec.slot);
+  assign push_stale = dec.accept && (push_written || (slot_gen[dec.slot[SlotBits-1:0]] != dec.gen));
+
+  always_comb begin
+    for (int q = 0; q < Queues; q++) begin
+      for (int i = 0; i < MaxDepth; i++) begin
+        written[q][i] = slot_written(gen_write_valid, gen_write_slot, keys[q][i].slot);
+      end
+    end
   end
 
   for (genvar q = 0; q < Queues; q++) begin : g_queue
@@ -184,6 +226,7 @@ module sbr_accum_dispatch
         rd_ptr   <= '0;
         wr_ptr   <= '0;
         held[q]  <= '0;
+        stale[q] <= '0;
         head_reg <= '0;
         for (int i = 0; i < MaxDepth; i++) begin
           keys[q][i] <= '0;
@@ -212,10 +255,19 @@ module sbr_accum_dispatch
             held[q][i] <= 1'b0;
           end
         end
+
+        for (int i = 0; i < Depth; i++) begin
+          if (push[q] && (32'(wr_ptr) == i)) begin
+            stale[q][i] <= push_stale;
+          end else if (held[q][i] && written[q][i]) begin
+            stale[q][i] <= 1'b1;
+          end
+        end
       end
     end
 
-    assign head_key[q] = head_reg;
+    assign head_key[q]   = head_reg;
+    assign head_stale[q] = stale[q][rd_ptr];
 
 `ifndef SYNTHESIS
     /* verilator lint_off SYNCASYNCNET */
@@ -252,7 +304,7 @@ module sbr_accum_dispatch
       for (int other = 0; other < CFG.STREAMS; other++) begin
         if (other != q) begin
           for (int i = 0; i < PACKET_CREDITS; i++) begin
-            if (held[other][i] && same_chunk(
+            if (held[other][i] && !stale[other][i] && same_chunk(
                     keys[other][i].accept,
                     keys[other][i].slot,
                     keys[other][i].gen,
@@ -268,7 +320,7 @@ module sbr_accum_dispatch
       end
       if (q != ReplayQueue) begin
         for (int i = 0; i < REPLAY_CREDITS; i++) begin
-          if (held[ReplayQueue][i] && age_older(
+          if (held[ReplayQueue][i] && !stale[ReplayQueue][i] && age_older(
                   keys[ReplayQueue][i].age, head_key[q].age
               ) && (same_chunk(
                   keys[ReplayQueue][i].accept,
@@ -294,7 +346,7 @@ module sbr_accum_dispatch
     end
     for (int other = 0; other < CFG.STREAMS; other++) begin
       for (int i = 0; i < PACKET_CREDITS; i++) begin
-        if (held[other][i] && same_chunk(
+        if (held[other][i] && !stale[other][i] && same_chunk(
                 keys[other][i].accept,
                 keys[other][i].slot,
                 keys[other][i].gen,
@@ -321,7 +373,7 @@ module sbr_accum_dispatch
       for (int q = 0; q < Queues; q++) begin
         known[q]    <= !empty[q] && !pop[q];
         last_key[q] <= head_key[q];
-        blocked[q] <= head_key[q].accept && live[q] && waiting[q];
+        blocked[q] <= head_key[q].accept && live[q] && !head_stale[q] && waiting[q];
         if (q == ReplayQueue && park_head.valid && park_waiting) begin
           blocked[q] <= 1'b1;
         end
@@ -368,10 +420,12 @@ module sbr_accum_dispatch
   end
 
   always_comb begin
-    next = '0;
+    next       = '0;
+    next_stale = 1'b0;
     for (int q = 0; q < Queues; q++) begin
       if (pick[q]) begin
-        next = body_head[q];
+        next       = body_head[q];
+        next_stale = head_stale[q];
       end
     end
   end
@@ -402,7 +456,7 @@ module sbr_accum_dispatch
     end
     for (int q = 0; q < Queues; q++) begin
       for (int i = 0; i < queue_depth(q); i++) begin
-        if (held[q][i] && same_chunk(
+        if (held[q][i] && !stale[q][i] && same_chunk(
                 keys[q][i].accept, keys[q][i].slot, keys[q][i].gen, next_key.slot, next_key.gen
             ) && age_older(
                 keys[q][i].age, next_key.age
@@ -439,7 +493,7 @@ module sbr_accum_dispatch
 
   a_start_in_chunk_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_pop && next_key.accept &&
+      next_pop && next_key.accept && !next_stale &&
       slot_gen[next_key.slot[SlotBits-1:0]] == next_key.gen |-> !passed_own_chunk);
 
   a_replay_after_park :

@@ -15,9 +15,10 @@ module sbr_accum_outcome
     input logic clk,
     input logic rst_n,
 
-    // Row at the lane input, with its packet fields
+    // Row at the lane input, with its packet fields. A park names its chunk,
+    // not its parking slot.
     input logic                     x_valid,
-    input logic [       SLOT_W-1:0] x_slot,
+    input logic [       SLOT_W-1:0] x_chunk_slot,
     input logic                     x_first,
     input logic                     x_last,
     input logic                     x_pad,
@@ -25,7 +26,7 @@ module sbr_accum_outcome
     input logic                     x_forward,
     input logic                     x_replay,
     input logic                     x_overwrite,
-    input logic [        GEN_W-1:0] x_gen,
+    input logic [        GEN_W-1:0] x_chunk_gen,
     input logic [      GROUP_W-1:0] x_group,
     input logic [        SEQ_W-1:0] x_seq,
     input logic [dp_lanes(CFG)-1:0] x_sbe,
@@ -53,6 +54,7 @@ module sbr_accum_outcome
     output logic      poison_valid,
     input  logic      poison_ready,
     output slot_ref_t poison_ref,
+    input  logic      evt_room,
     output logic      evt_valid,
     output cnt_evt_t  evt
 );
@@ -162,8 +164,8 @@ module sbr_accum_outcome
 
   always_comb begin
     poison_in        = '0;
-    poison_in.slot   = x_slot;
-    poison_in.gen    = x_gen;
+    poison_in.slot   = x_chunk_slot;
+    poison_in.gen    = x_chunk_gen;
     poison_in.mark   = post_framing ? MARK_FRAMING : MARK_POISON;
     poison_in.reason = post_framing ? NT_FRAMING : NT_POISON;
   end
@@ -257,7 +259,7 @@ module sbr_accum_outcome
   always_ff @(posedge clk) begin
     if (x_valid) begin
       group_q <= x_group;
-      slot_q  <= x_slot;
+      slot_q  <= x_chunk_slot;
       seq_q   <= x_seq;
     end
   end
@@ -265,7 +267,9 @@ module sbr_accum_outcome
   assign sbe_count = count_lanes({park_sbe_q, sbe_q});
   assign ded_count = count_lanes({park_ded_q, ded_q});
 
-  // One record per row with errors, drained as one event per word
+  // One record per row with errors, drained as one event per word while the
+  // counters have room, so a long run of error words holds the take instead
+  // of losing counts
   logic                            ecc_push;
   logic                            ecc_full;
   logic                            ecc_empty;
@@ -273,6 +277,7 @@ module sbr_accum_outcome
   ecc_rec_t                        ecc_in;
   logic     [$bits(ecc_rec_t)-1:0] ecc_head_bits;
   logic                            drain_valid;
+  logic                            drain_step;
   ecc_rec_t                        drain;
   logic                            drain_done;
   cnt_evt_t                        drain_evt;
@@ -305,7 +310,8 @@ module sbr_accum_outcome
       .count(ecc_count)
   );
 
-  assign drain_done = drain_valid &&
+  assign drain_step = drain_valid && evt_room;
+  assign drain_done = drain_step &&
       ((32'(drain.corrected) + 32'(drain.uncorrectable) + 32'(drain.framing)) == 1);
   assign ecc_pop = !ecc_empty && (!drain_valid || drain_done);
 
@@ -318,7 +324,7 @@ module sbr_accum_outcome
       drain       <= ecc_rec_t'(ecc_head_bits);
     end else if (drain_done) begin
       drain_valid <= 1'b0;
-    end else if (drain_valid) begin
+    end else if (drain_step) begin
       if (drain.corrected != '0) begin
         drain.corrected <= drain.corrected - 1'b1;
       end else if (drain.uncorrectable != '0) begin
@@ -351,8 +357,8 @@ module sbr_accum_outcome
       evt_valid <= 1'b0;
       evt       <= '0;
     end else begin
-      evt_valid <= drain_valid;
-      if (drain_valid) begin
+      evt_valid <= drain_step;
+      if (drain_step) begin
         evt <= drain_evt;
       end
     end

@@ -26,9 +26,11 @@ module sbr_accum_take
     output logic packet_retire [CFG.STREAMS],
 
     // Header decisions
-    input logic                  dec_valid,
-    input decision_t             dec,
-    input logic      [GEN_W-1:0] slot_gen [CFG.SLOTS],
+    input logic                       dec_valid,
+    input decision_t                  dec,
+    input logic      [     GEN_W-1:0] slot_gen       [ CFG.SLOTS],
+    input logic      [GEN_WRITES-1:0] gen_write_valid,
+    input logic      [    SLOT_W-1:0] gen_write_slot [GEN_WRITES],
 
     // Current decision and its take
     output logic                     cur_valid,
@@ -87,6 +89,7 @@ module sbr_accum_take
   decision_t                dec_head;
   decision_t                dec_next;
   logic                     head_valid;
+  logic                     next_stale;
   logic      [STREAM_W-1:0] port;
 
   if (CFG.STREAMS == 1) begin : g_one_queue
@@ -117,10 +120,15 @@ module sbr_accum_take
     assign dec_next   = dec_empty ? dec : dec_head;
     assign head_valid = !dec_empty;
 
-    // Whole packets matter only to the two-stream pick
+    // At one stream the headers that arrive while a decision waits here are
+    // bounded by the ingress credits, far fewer than the generation range
+    // needs to wrap, so the current decision's own check is enough.
+    assign next_stale = 1'b0;
+
+    // Whole packets and generation writes matter only to the two-stream pick
     /* verilator lint_off UNUSEDSIGNAL */
     logic whole_unused;
-    assign whole_unused = row_whole[0];
+    assign whole_unused = ^{row_whole[0], gen_write_valid, gen_write_slot[0], gen_write_slot[1]};
     /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -145,18 +153,21 @@ module sbr_accum_take
         .CFG       (CFG),
         .decision_t(decision_t)
     ) u_dispatch (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .dec_valid  (dec_valid),
-        .dec        (dec),
-        .slot_gen   (slot_gen),
-        .row_whole  (row_whole),
-        .port_busy  (port_busy),
-        .next_valid (next_valid),
-        .next       (dec_next),
-        .next_pop   (dec_pop),
-        .replay_next(replay_next),
-        .replay_head(replay_head)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .dec_valid      (dec_valid),
+        .dec            (dec),
+        .slot_gen       (slot_gen),
+        .gen_write_valid(gen_write_valid),
+        .gen_write_slot (gen_write_slot),
+        .row_whole      (row_whole),
+        .port_busy      (port_busy),
+        .next_valid     (next_valid),
+        .next           (dec_next),
+        .next_stale     (next_stale),
+        .next_pop       (dec_pop),
+        .replay_next    (replay_next),
+        .replay_head    (replay_head)
     );
 
     // The replay reader looks at the replay head only while it is the pick
@@ -262,7 +273,7 @@ module sbr_accum_take
     end else if (load) begin
       cur_valid <= !dec_empty || dec_bypass;
       cur_row   <= '0;
-      cur_stale <= 1'b0;
+      cur_stale <= !dec_empty && next_stale;
       if (!dec_empty || dec_bypass) begin
         cur_id       <= cur_id + 1'b1;
         cur          <= next_dp;
@@ -484,9 +495,21 @@ module sbr_accum_take
   assert property (@(posedge clk) disable iff (!rst_n)
       rep_take |-> slot_gen[cur.park_slot[SlotBits-1:0]] == cur.park_gen);
 
+  // Edges since reset, so that no $past reaches back across a short reset
+  logic [2-1:0] past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[2-2:0], 1'b1};
+    end
+  end
+
   // A take uses only the parking row prefetched for it, exactly D cycles before
   a_take_bound_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_take && !bound_late |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[0] && rep_take && !bound_late |-> $past(
       rep_rd_valid, 1
   ) && $past(
       rep_rd_addr.slot, 1
@@ -495,7 +518,8 @@ module sbr_accum_take
   ) == cur_row);
 
   a_take_bound_late :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_take && bound_late |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[1] && rep_take && bound_late |-> $past(
       rep_rd_valid, 2
   ) && $past(
       rep_rd_addr.slot, 2

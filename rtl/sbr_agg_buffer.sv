@@ -505,10 +505,22 @@ module sbr_agg_buffer
         bank_t'(b) == phase + RESULT_READ_BANK_B - 2'd1);
   end
 
+  // Edges since reset, so that no $past reaches back across a short reset
+  logic [RMW_LOOP-1:0] past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[RMW_LOOP-2:0], 1'b1};
+    end
+  end
+
   // Double rows: a write lands on the word its read took RMW_LOOP cycles
   // before, so it meets bank phase + RMW_WRITE_BANK with every row of a slot
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[RMW_LOOP-1] && rmw_wr_valid |-> $past(
       rmw_rd_valid, RMW_LOOP
   ) && rmw_wr_addr == $past(
       rmw_rd_addr, RMW_LOOP

@@ -41,10 +41,12 @@ module sbr_alloc_pool
     output logic [SlotBits-1:0] second_slot,
     output logic [    SLOT_W:0] free_slots,
 
-    // Generations
-    output logic [GEN_W-1:0] slot_gen       [CFG.SLOTS],
-    output logic [GEN_W-1:0] gen_head_next,
-    output logic [GEN_W-1:0] gen_second_next,
+    // Generations, and the slots whose generation changes at the next edge
+    output logic [     GEN_W-1:0] slot_gen       [ CFG.SLOTS],
+    output logic [     GEN_W-1:0] gen_head_next,
+    output logic [     GEN_W-1:0] gen_second_next,
+    output logic [GEN_WRITES-1:0] gen_write_valid,
+    output logic [    SLOT_W-1:0] gen_write_slot [GEN_WRITES],
 
     // Used counts and quotas
     input  logic                   usage_read,
@@ -133,6 +135,10 @@ module sbr_alloc_pool
       gen_next = slot_gen[dec_drain_slot] + 1'b1;
     end
   end
+
+  assign gen_write_valid   = {gen_second_bump, gen_bump};
+  assign gen_write_slot[0] = SLOT_W'(gen_slot);
+  assign gen_write_slot[1] = SLOT_W'(gen_second_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

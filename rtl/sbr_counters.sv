@@ -13,6 +13,7 @@ module sbr_counters
     input  logic                               rst_n,
     output logic                               init_done,
     input  logic        [evt_sources(CFG)-1:0] evt_valid,
+    output logic        [evt_sources(CFG)-1:0] evt_room,
     /* verilator lint_off UNUSEDSIGNAL */
     // Slot and sequence are for the event queue only
     input  cnt_evt_t                           evt                    [evt_sources(CFG)],
@@ -49,6 +50,8 @@ module sbr_counters
   // stream's bumps have an RMW of their own, so the queues only absorb bursts
   // such as the tracker deciding the waiting headers back to back.
   localparam int SourceQueueDepth = 16;
+  localparam int QueueCountW = $clog2(SourceQueueDepth + 1);
+  localparam int RoomMargin = 4;
   localparam int ClearQueueDepth = 4;
 
   // One bump may move several counters of its group, so it carries a mask
@@ -242,11 +245,12 @@ module sbr_counters
 
   // Each stream's bumps go to a copy of the per-group counters of its own, so
   // the headers of two streams never share one RMW. A read adds the copies.
-  logic  [Sources-1:0] bump_copy  [Copies];
-  logic  [Sources-1:0] queue_full [Copies];
-  logic  [Sources-1:0] queue_empty[Copies];
-  logic  [Sources-1:0] queue_pop  [Copies];
-  bump_t               queue_head [Copies] [Sources];
+  logic  [    Sources-1:0] bump_copy  [Copies];
+  logic  [    Sources-1:0] queue_full [Copies];
+  logic  [    Sources-1:0] queue_empty[Copies];
+  logic  [    Sources-1:0] queue_pop  [Copies];
+  bump_t                   queue_head [Copies] [Sources];
+  logic  [QueueCountW-1:0] queue_count[Copies] [Sources];
 
   for (genvar c = 0; c < Copies; c++) begin : g_copy_queues
     for (genvar s = 0; s < Sources; s++) begin : g_source
@@ -254,8 +258,6 @@ module sbr_counters
 
       assign bump_copy[c][s] = bump_valid[s] && (32'(in_evt_q[s].second) == c);
 
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is not needed; overflow is covered by the FIFO assertion
       sbr_fifo #(
           .WIDTH($bits(bump_t)),
           .DEPTH(SourceQueueDepth)
@@ -268,10 +270,28 @@ module sbr_counters
           .pop  (queue_pop[c][s]),
           .rdata(head_bits),
           .empty(queue_empty[c][s]),
-          .count()
+          .count(queue_count[c][s])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
       assign queue_head[c][s] = bump_t'(head_bits);
+    end
+  end
+
+  // Room for the sources that wait for it, those that report one event per
+  // word. A source sees room one cycle late and its event reaches the queue
+  // two cycles after the step that sent it, so room keeps four places free
+  // for the events still in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_room <= '0;
+    end else begin
+      for (int s = 0; s < Sources; s++) begin
+        evt_room[s] <= 1'b1;
+        for (int c = 0; c < Copies; c++) begin
+          if (32'(queue_count[c][s]) > SourceQueueDepth - RoomMargin) begin
+            evt_room[s] <= 1'b0;
+          end
+        end
+      end
     end
   end
 

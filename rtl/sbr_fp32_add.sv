@@ -313,11 +313,26 @@ module sbr_fp32_add (
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown({a, b}));
 
+  // Edges since reset, so that no $past reaches back across a short reset
+  logic [4-1:0] past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[4-2:0], 1'b1};
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##4 out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid[3] && $past(
+      in_valid, 4
+  ) |-> out_valid);
 
   a_no_spurious_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid[3] && out_valid |-> $past(
+      in_valid, 4
+  ));
 
   a_canonical_nan :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && value_is_nan(

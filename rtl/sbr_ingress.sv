@@ -503,6 +503,7 @@ module sbr_ingress
     drop_evt                  = packet_in_evt;
     drop_evt.kind             = CE_DROP;
     drop_evt.reason           = checked_drop;
+    drop_evt.retransmit       = checked_hdr.retransmit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

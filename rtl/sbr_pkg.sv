@@ -53,6 +53,8 @@ package sbr_pkg;
   localparam int SEQ_W = 32;
   localparam int EPOCH_W = 16;
   localparam int GEN_W = 8;
+  // Slot generations written per cycle, each reported with its slot
+  localparam int GEN_WRITES = 2;
   localparam int LAP_W = 4;
   localparam int ROW_W = 4;
   localparam int POS_W = 4;
@@ -556,9 +558,12 @@ package sbr_pkg;
     dtype_e              dtype;
     logic [ROW_W-1:0]    last_row;
     pkt_meta_t           meta;
+    // A park writes its rows into slot, its parking slot, and names its
+    // chunk in park_slot and park_gen, so a framing error aborts the chunk.
     // A replay takes no ingress rows: it reads park_slot and folds each row
     // into slot. park_valid says the replay owns park_slot, which the
     // accumulator releases once, whatever becomes of the replay.
+    logic                park;
     logic                replay;
     logic                park_valid;
     logic [SLOT_W-1:0]   park_slot;

@@ -75,6 +75,7 @@ module sbr_result_builder
     output slot_ref_t poison_ref,
     output logic      notify_valid,
     output pkt_meta_t notify,
+    input  logic      evt_room,
     output logic      evt_valid,
     output cnt_evt_t  evt
 );
@@ -681,6 +682,7 @@ module sbr_result_builder
       .poison_ref          (poison_ref),
       .notify_valid        (notify_valid),
       .notify              (notify),
+      .evt_room            (evt_room),
       .evt_valid           (evt_valid),
       .evt                 (evt)
   );

@@ -35,6 +35,7 @@ module sbr_result_errors
     output slot_ref_t poison_ref,
     output logic      notify_valid,
     output pkt_meta_t notify,
+    input  logic      evt_room,
     output logic      evt_valid,
     output cnt_evt_t  evt
 );
@@ -134,13 +135,15 @@ module sbr_result_errors
   // ECC events
   // ==========================================================================
 
-  // One record per read with errors, drained as one event per word
+  // One record per read with errors, drained as one event per word while the
+  // counters have room; a full record FIFO holds new reads through room
   ecc_rec_t ecc_in;
   ecc_rec_t ecc_head;
   logic     ecc_full;
   logic     ecc_empty;
   logic     ecc_pop;
   logic     drain_valid;
+  logic     drain_step;
   ecc_rec_t drain;
   logic     drain_done;
 
@@ -168,7 +171,8 @@ module sbr_result_errors
       .count(ecc_count)
   );
 
-  assign drain_done = drain_valid && ((drain.corrected + drain.uncorrectable) == WordCountW'(1));
+  assign drain_step = drain_valid && evt_room;
+  assign drain_done = drain_step && ((drain.corrected + drain.uncorrectable) == WordCountW'(1));
   assign ecc_pop = !ecc_empty && (!drain_valid || drain_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +184,7 @@ module sbr_result_errors
       drain       <= ecc_head;
     end else if (drain_done) begin
       drain_valid <= 1'b0;
-    end else if (drain_valid) begin
+    end else if (drain_step) begin
       if (drain.corrected != '0) begin
         drain.corrected <= drain.corrected - 1'b1;
       end else begin
@@ -207,8 +211,8 @@ module sbr_result_errors
       evt_valid <= 1'b0;
       evt       <= '0;
     end else begin
-      evt_valid <= drain_valid;
-      if (drain_valid) begin
+      evt_valid <= drain_step;
+      if (drain_step) begin
         evt <= ecc_evt;
       end
     end

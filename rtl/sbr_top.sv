@@ -174,6 +174,8 @@ module sbr_top
 
   // Allocator outputs
   logic         [      GEN_W-1:0] slot_gen                [  CFG.SLOTS];
+  logic         [ GEN_WRITES-1:0] gen_write_valid;
+  logic         [     SLOT_W-1:0] gen_write_slot          [ GEN_WRITES];
   logic                           release_valid;
   logic         [     SLOT_W-1:0] release_slot;
   logic                           cmd_rsp_valid;
@@ -279,6 +281,10 @@ module sbr_top
   // Counters and events
   logic         [EventInputs-1:0] evt_valid;
   cnt_evt_t                       evt                     [EventInputs];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the sources that report one event per word wait for room
+  logic         [EventInputs-1:0] evt_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           cnt_rd_valid;
   cnt_rd_req_t                    cnt_rd_req;
   logic                           cnt_rd_rsp_valid;
@@ -481,6 +487,8 @@ module sbr_top
       .a2t_valid      (a2t_valid),
       .a2t            (a2t),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .release_valid  (release_valid),
       .release_slot   (release_slot),
       .cmd_rsp_valid  (cmd_rsp_valid),
@@ -633,6 +641,8 @@ module sbr_top
       .dec_valid      (dec_valid),
       .dec            (dec),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
       .rmw_rd_low_only(rmw_rd_low_only),
@@ -648,6 +658,7 @@ module sbr_top
       .poison_valid   (dp_poison_valid),
       .poison_ready   (dp_poison_ready),
       .poison_ref     (dp_poison_ref),
+      .evt_room       (evt_room[EvAccum]),
       .evt_valid      (evt_valid[EvAccum]),
       .evt            (evt[EvAccum]),
       .rend_valid     (rend_valid),
@@ -755,6 +766,7 @@ module sbr_top
       .poison_ref     (bld_poison_ref),
       .notify_valid   (bld_notify_valid),
       .notify         (bld_notify),
+      .evt_room       (evt_room[EvBuilder]),
       .evt_valid      (evt_valid[EvBuilder]),
       .evt            (evt[EvBuilder]),
       .rep_offset_held(rep_offset_held),
@@ -828,6 +840,7 @@ module sbr_top
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .init_done              (counters_init_done),
+      .evt_room               (evt_room),
       .evt_valid              (evt_valid),
       .evt                    (evt),
       .clear_valid            (cnt_clear_valid),

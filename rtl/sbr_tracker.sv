@@ -728,12 +728,24 @@ module sbr_tracker
   a_no_op_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) a2t_valid |-> init_done);
 
+  // Edges since reset, so that no $past reaches back across a short reset
+  logic [2-1:0] past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= '0;
+    end else begin
+      past_valid <= {past_valid[2-2:0], 1'b1};
+    end
+  end
+
   a_decision_per_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY))) |-> ##2 dec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid[1] && $past(
+      a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY)), 2
+  ) |-> dec_valid);
 
   a_decision_from_header :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid[1] && dec_valid |-> $past(
       a2t_valid && ((a2t.op.kind == OK_HDR) || (a2t.op.kind == OK_REPLAY)), 2
   ));
 

@@ -125,10 +125,14 @@ module sbr_tracker_output
     next_dec.dtype     = hdr.dtype;
     next_dec.last_row  = hdr.last_row;
     if (park) begin
-      next_dec.slot = stage_a2t.park_slot;
-      next_dec.gen  = stage_a2t.park_gen;
+      next_dec.slot      = stage_a2t.park_slot;
+      next_dec.gen       = stage_a2t.park_gen;
+      next_dec.park      = 1'b1;
+      next_dec.park_slot = stage_a2t.slot;
+      next_dec.park_gen  = stage_a2t.gen;
     end
     if (kind == OK_REPLAY) begin
+      next_dec.park       = 1'b0;
       next_dec.stream     = '0;
       next_dec.slot       = stage_a2t.op.target.slot;
       next_dec.gen        = stage_a2t.op.target.gen;

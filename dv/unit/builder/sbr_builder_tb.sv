@@ -227,6 +227,7 @@ module sbr_builder_tb
       .poison_ref     (poison_ref),
       .notify_valid   (bld_notify_valid),
       .notify         (bld_notify),
+      .evt_room       (1'b1),
       .evt_valid      (bld_evt_valid),
       .evt            (bld_evt)
   );

@@ -430,15 +430,67 @@ async def header_flood_two_streams(dut):
     await bench.check_all("header flood")
 
 
+@cocotb.test()
+async def word_sources_wait_for_room(dut):
+    """Error words of the accumulator and the builder in every cycle their room allows.
+
+    Each source sends one event per word of a row, as its drain does, and steps only
+    where it saw room in the cycle before. Tracker decisions and back-to-back group
+    reads share the per-group pipeline meanwhile. No count may be lost, so the
+    sources must have been held at some point.
+    """
+    rng = random.Random(SEED + 7)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.create_groups(rng)
+    live = [group for group in range(GROUPS) if bench.model.live[group]]
+    word_sources = (2, 3)
+    reading = [True]
+
+    async def reader():
+        while reading[0]:
+            await bench.read(SPACE_GROUP, rng.choice((GRP_ERRORS, GRP_PACKETS)), rng.choice(live))
+
+    reads = cocotb.start_soon(reader())
+    room_seen = {source: 0 for source in word_sources}
+    rows = {source: [] for source in word_sources}
+    held = 0
+    for cycle in range(4000):
+        events = {}
+        for source in word_sources:
+            if not rows[source]:
+                group = rng.choice(live)
+                words = rng.randint(1, 128)
+                code = rng.choice((ECC_UNCORRECTABLE, ECC_CORRECTED))
+                rows[source] = [dict(kind=KIND_ERROR, stream=0, group_valid=1, group=group,
+                                     reason=0, fault=code, retransmit=0)] * words
+            if room_seen[source]:
+                events[source] = rows[source].pop()
+            elif cycle > 0:
+                held += 1
+        if cycle % 4 == 0:
+            events[1] = random_event(rng, 1, bench.streams)
+        await bench.cycle(events)
+        room = int(dut.evt_room.value)
+        for source in word_sources:
+            room_seen[source] = (room >> source) & 1
+    await bench.idle(1)
+    reading[0] = False
+    await reads
+    assert held > 0, "the word sources never waited for room"
+    await bench.check_all("word sources")
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
 
 ONE_STREAM_TESTS = ["every_source_every_cycle", "one_group_back_to_back",
                     "retransmissions_in_one_event", "tracker_at_one_op_per_cycle",
-                    "free_and_create_between_bursts"]
+                    "free_and_create_between_bursts", "word_sources_wait_for_room"]
 TWO_STREAM_TESTS = ["every_source_every_cycle", "tracker_at_one_op_per_cycle",
-                    "streams_counted_apart", "header_flood_two_streams"]
+                    "streams_counted_apart", "header_flood_two_streams",
+                    "word_sources_wait_for_room"]
 
 
 

@@ -113,6 +113,13 @@ module sbr_accum_tb
     dec.park_slot  = dec_park_slot;
   end
 
+  logic [GEN_WRITES-1:0] gen_write_valid;
+  logic [    SLOT_W-1:0] gen_write_slot  [GEN_WRITES];
+
+  assign gen_write_valid   = GEN_WRITES'(gen_set_valid);
+  assign gen_write_slot[0] = gen_set_slot;
+  assign gen_write_slot[1] = '0;
+
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int s = 0; s < CFG.SLOTS; s++) begin
@@ -185,6 +192,8 @@ module sbr_accum_tb
       .dec_valid      (dec_valid && core_rst_n),
       .dec            (dec),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .rmw_rd_valid   (rmw_rd_valid),
       .rmw_rd_addr    (rmw_rd_addr),
       .rmw_rd_low_only(rmw_low_only),
@@ -212,6 +221,7 @@ module sbr_accum_tb
       .poison_valid   (poison_valid),
       .poison_ready   (1'b1),
       .poison_ref     (poison_ref),
+      .evt_room       (1'b1),
       .evt_valid      (evt_valid),
       .evt            (evt)
   );

@@ -10,7 +10,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -127,6 +127,32 @@ class Bench:
         self.gen_cycle = {}
         self.table_pending = {}
 
+    async def watch_generations(self):
+        """A slot's generation changes exactly in the cycles whose generation writes name it."""
+        dut = self.dut
+        writes = len(dut.gen_write_valid)
+        slot_bits = len(dut.gen_write_slots) // writes
+        before = None
+        named = set()
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not dut.rst_n.value.is_resolvable or not int(dut.rst_n.value):
+                before = None
+                continue
+            now = dut.gens.value.to_unsigned()
+            if before is not None:
+                diff = now ^ before
+                changed = {slot for slot in range(self.p["slots"])
+                           if (diff >> (slot * GEN_W)) & 0xFF}
+                assert changed == named, \
+                    f"generations changed in slots {sorted(changed)}, writes named {sorted(named)}"
+            before = now
+            valid = int(dut.gen_write_valid.value)
+            slots = dut.gen_write_slots.value.to_unsigned()
+            named = {(slots >> (w * slot_bits)) & ((1 << slot_bits) - 1)
+                     for w in range(writes) if (valid >> w) & 1}
+
     def new_model(self):
         self.model = AllocModel(self.p["slots"], self.p["groups"], self.p["max_window"],
                                 self.p["max_children"], QUARANTINE_CYCLES)
@@ -135,6 +161,7 @@ class Bench:
         dut = self.dut
         if not self.clock_started:
             cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+            cocotb.start_soon(self.watch_generations())
             self.clock_started = True
         dut.rst_n.value = 0
         dut.g2a_valid.value = 0

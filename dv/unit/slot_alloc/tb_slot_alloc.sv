@@ -7,31 +7,33 @@ module tb_slot_alloc
 #(
     parameter sbr_cfg_t CFG = SBR_CFG
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    output logic                        init_done,
-    input  logic                        g2a_valid,
-    input  logic [    $bits(g2a_t)-1:0] g2a_bits,
-    output logic                        a2t_valid,
-    output logic [    $bits(a2t_t)-1:0] a2t_bits,
-    output logic                        release_valid,
-    output logic [          SLOT_W-1:0] release_slot,
-    output logic                        cmd_rsp_valid,
-    output logic [$bits(cmd_rsp_t)-1:0] cmd_rsp_bits,
-    output logic                        idle_valid,
-    output logic [         GROUP_W-1:0] idle_group,
-    output logic [            SLOT_W:0] free_slots,
-    output logic                        gap_valid,
-    input  logic                        gap_ready,
-    output logic [ CFG.SLOTS*GEN_W-1:0] gens,
-    input  logic [         GROUP_W-1:0] status_group,
-    output logic [         QUOTA_W-1:0] status_used,
-    output logic [         QUOTA_W-1:0] status_quota,
-    output logic [                 1:0] status_state,
-    output logic                        status_child_order,
-    output logic [                31:0] owned_count,
-    output logic                        table_valid,
-    output logic [    $bits(g2a_t)-1:0] table_bits
+    input  logic                         clk,
+    input  logic                         rst_n,
+    output logic                         init_done,
+    input  logic                         g2a_valid,
+    input  logic [     $bits(g2a_t)-1:0] g2a_bits,
+    output logic                         a2t_valid,
+    output logic [     $bits(a2t_t)-1:0] a2t_bits,
+    output logic                         release_valid,
+    output logic [           SLOT_W-1:0] release_slot,
+    output logic                         cmd_rsp_valid,
+    output logic [ $bits(cmd_rsp_t)-1:0] cmd_rsp_bits,
+    output logic                         idle_valid,
+    output logic [          GROUP_W-1:0] idle_group,
+    output logic [             SLOT_W:0] free_slots,
+    output logic                         gap_valid,
+    input  logic                         gap_ready,
+    output logic [  CFG.SLOTS*GEN_W-1:0] gens,
+    output logic [       GEN_WRITES-1:0] gen_write_valid,
+    output logic [GEN_WRITES*SLOT_W-1:0] gen_write_slots,
+    input  logic [          GROUP_W-1:0] status_group,
+    output logic [          QUOTA_W-1:0] status_used,
+    output logic [          QUOTA_W-1:0] status_quota,
+    output logic [                  1:0] status_state,
+    output logic                         status_child_order,
+    output logic [                 31:0] owned_count,
+    output logic                         table_valid,
+    output logic [     $bits(g2a_t)-1:0] table_bits
 );
 
   logic         [GROUP_W-1:0] grp_rd_group;
@@ -41,7 +43,8 @@ module tb_slot_alloc
   logic         [GROUP_W-1:0] grp_wr_group;
   group_state_e               grp_wr_state;
   logic                       grp_wr_ptr;
-  logic         [  GEN_W-1:0] slot_gen        [CFG.SLOTS];
+  logic         [  GEN_W-1:0] slot_gen        [ CFG.SLOTS];
+  logic         [ SLOT_W-1:0] gen_write_slot  [GEN_WRITES];
   logic                       newest_wr_valid;
   logic         [GROUP_W-1:0] newest_wr_group;
   logic                       newest_wr_all;
@@ -52,8 +55,8 @@ module tb_slot_alloc
   g2a_t                       table_g2a;
   logic                       table_g2a_valid;
   g2a_t                       stage_g2a;
-  group_cfg_t                 cfg0_delay      [        2];
-  group_cfg_t                 cfg1_delay      [        2];
+  group_cfg_t                 cfg0_delay      [         2];
+  group_cfg_t                 cfg1_delay      [         2];
   a2t_t                       a2t;
   cmd_rsp_t                   cmd_rsp;
   group_state_e               status_state_e;
@@ -129,6 +132,8 @@ module tb_slot_alloc
       .a2t_valid      (a2t_valid),
       .a2t            (a2t),
       .slot_gen       (slot_gen),
+      .gen_write_valid(gen_write_valid),
+      .gen_write_slot (gen_write_slot),
       .release_valid  (release_valid),
       .release_slot   (release_slot),
       .cmd_rsp_valid  (cmd_rsp_valid),
@@ -154,6 +159,10 @@ module tb_slot_alloc
   // Observation of generations and of the ownership shadow
   for (genvar i = 0; i < CFG.SLOTS; i++) begin : g_gens
     assign gens[i*GEN_W+:GEN_W] = slot_gen[i];
+  end
+
+  for (genvar w = 0; w < GEN_WRITES; w++) begin : g_gen_writes
+    assign gen_write_slots[w*SLOT_W+:SLOT_W] = gen_write_slot[w];
   end
 
   assign owned_count = u_alloc.u_pool.owned_count;
