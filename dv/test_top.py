@@ -117,7 +117,8 @@ TWO_STREAMS_ONLY = ("test_streams",)
 TWO_STREAMS = {"test_streams": None}
 TWO_STREAMS_SMALL = {
     "test_streams": ["BurstLatency", "AbortTwoStreams", "SameCycle", "HeldEgress",
-                     "PausedStaleSlot", "IngressEnablePerStream", "ResetMidPacket"],
+                     "PausedStaleSlot", "GenerationWrapPause", "IngressEnablePerStream",
+                     "ResetMidPacket"],
 }
 
 # The small builds run every test except those of the performance targets

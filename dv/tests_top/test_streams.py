@@ -15,7 +15,7 @@ from sbr_model import arith, regs
 from sbr_model.packet import max_payload
 from tb.base import SbrTest
 from tb.bench import RawEgress, TestFailure, cycle_now
-from tb.traffic import Job, int_sum, make_payload, ordered_sum, spread_payload
+from tb.traffic import Job, int_sum, ints, make_payload, ordered_sum, spread_payload
 from test_fp8 import reference
 from test_traffic import ACCEPT_TARGET, LATENCY_TARGET
 
@@ -545,6 +545,151 @@ class PausedStaleSlot(StreamTest):
         await self.both_idle(limit=40 * count + 5000)
         await self.cycles(200)
         return chunks
+
+
+@pyuvm.test()
+class GenerationWrapPause(PausedStaleSlot):
+    """A paused packet is discarded after its slot's generation wraps back.
+
+    Every slot but one holds a chunk in HOLD. A packet of group 0 takes the last
+    slot on stream 0 and pauses mid-packet, and group 0 is aborted. Group 5 then
+    allocates and releases that slot until its generation has changed 256 times
+    since the paused packet was decided. The paused packet ends only after the
+    last allocation, and group 5's result must still be the sum of its own two
+    contributions.
+    """
+
+    fresh = 5
+    reused_chunks = 127
+    length = 256
+
+    async def run(self):
+        cfg = self.config
+        rng = np.random.default_rng(3017)
+        raw = self.raw
+        zero = self.env.ingress.streams[0]
+        one = self.env.ingress.streams[1]
+        await self.create(self.stale, children=2, window_log2=0, quota=2)
+        await self.create(self.fresh, children=2, window_log2=0, quota=1)
+        await self.hold_slots(rng, cfg.slots - 1)
+        await self.expect_free(1, "with one slot left by the held chunks")
+
+        # Group 0 takes the last slot and pauses after two payload beats
+        paused = np.full(256, 1.0e30, dtype=np.float32).tobytes()
+        packet = self.send(self.stale, 0, 0, paused, dtype=arith.DT_FP32, stream=0)
+        total_beats = len(packet.beat_list(cfg.beat_bytes))
+        base = zero.beats
+        while zero.beats < base + 3:
+            await self.cycles(1)
+        zero.source.pause = True
+        await self.cycles(8)
+        taken = zero.beats - base
+        if zero.in_progress is None or taken >= total_beats:
+            raise TestFailure("group 0's packet ended before the pause")
+        await self.expect_free(0, "with group 0's packet paused")
+
+        # Abort group 0 to release the slot under the paused packet
+        await self.command(regs.CMD_ABORT, self.stale)
+        await self.free_slots_reach(1, "the slot of aborted group 0 never came back")
+        await self.cycles(100)
+
+        # The abort's release, 127 chunks that take and release the slot and the last
+        # allocation change its generation 256 times, back to its value at the pause.
+        for seq in range(self.reused_chunks):
+            for child in range(2):
+                self.send(self.fresh, seq, child, self.contribution(rng), dtype=arith.DT_FP32,
+                          stream=1)
+            await self.result_of(self.fresh, seq)
+            await self.cycles(64)
+            for child in range(2):
+                self.send(self.fresh, seq + 1, child, self.contribution(rng),
+                          dtype=arith.DT_FP32, stream=1)
+            await self.stream_idle(one)
+            await self.free_slots_reach(1, f"group 5's slot of chunk {seq} was never released")
+            await self.cycles(100)
+
+        # Last allocation
+        last = self.reused_chunks
+        first = self.contribution(rng)
+        self.send(self.fresh, last, 0, first, dtype=arith.DT_FP32, stream=1)
+        await self.stream_idle(one)
+        await self.free_slots_reach(0, f"chunk {last} of group 5 took no slot")
+        self.report("allocations of the slot by group 5", last + 1)
+        if zero.in_progress is None or zero.beats - base != taken:
+            raise TestFailure("group 0's packet moved on stream 0 during the pause")
+
+        # Resume group 0's packet, then complete group 5's chunk
+        zero.source.pause = False
+        await self.stream_idle(zero)
+        problems = []
+        if zero.beats - base != total_beats:
+            problems.append(f"group 0's packet took {zero.beats - base} beats, expected "
+                            f"{total_beats}")
+        self.report("beats of the paused packet sent after the wrap", zero.beats - base - taken)
+        await self.cycles(200)
+        second = self.contribution(rng)
+        self.send(self.fresh, last, 1, second, dtype=arith.DT_FP32, stream=1)
+        await self.result_of(self.fresh, last)
+        await self.cycles(200)
+        found = [packet for packet in raw.packets if packet.header.group == self.fresh
+                 and packet.header.seq == last and packet.mcast and not packet.header.notify]
+        want = reference_sum(arith.DT_FP32, [first, second])
+        if len(found) != 1:
+            problems.append(f"{len(found)} results of group 5 chunk {last}, expected 1")
+        elif found[0].payload != want:
+            seen = np.frombuffer(found[0].payload, dtype=np.float32)
+            wrong = np.flatnonzero(seen.view(np.uint32) !=
+                                   np.frombuffer(want, dtype=np.float32).view(np.uint32))
+            problems.append(f"group 5 chunk {last}: {len(wrong)} of {len(seen)} elements "
+                            "differ from the sum of its two contributions, element "
+                            f"{wrong[0]} reads {seen[wrong[0]]:g}")
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+    def contribution(self, rng):
+        return make_payload(rng, arith.DT_FP32, self.length)
+
+    async def hold_slots(self, rng, count):
+        """Chunks of one-child groups, each completed at once and left in HOLD."""
+        window_log2 = min(4, self.config.max_window.bit_length() - 1)
+        window = 1 << window_log2
+        chunks = []
+        group = self.fresh + 1
+        while len(chunks) < count:
+            if group >= self.config.groups:
+                raise TestFailure(f"{self.config.groups} groups cannot hold {count} chunks")
+            await self.create(group, children=1, window_log2=window_log2, quota=window)
+            chunks += [(group, seq) for seq in range(min(window, count - len(chunks)))]
+            group += 1
+        for group, seq in chunks:
+            self.send(group, seq, 0, ints(rng, 8), dtype=arith.DT_INT32, stream=1)
+        await self.both_idle(limit=40 * count + 5000)
+        for group, seq in chunks:
+            await self.result_of(group, seq)
+        await self.cycles(200)
+
+    async def result_of(self, group, seq, limit=5000):
+        start = cycle_now()
+        while not any(packet.header.group == group and packet.header.seq == seq
+                      and packet.mcast and not packet.header.notify
+                      for packet in self.raw.packets):
+            if cycle_now() - start > limit:
+                raise TestFailure(f"no result of g{group} s{seq} after {limit} cycles")
+            await self.cycles(8)
+
+    async def stream_idle(self, stream, limit=20000):
+        start = cycle_now()
+        while stream.queued or stream.in_progress is not None:
+            if cycle_now() - start > limit:
+                raise TestFailure(f"stream {stream.index} still busy after {limit} cycles")
+            await self.cycles(4)
+
+    async def free_slots_reach(self, count, failure, limit=2000):
+        start = cycle_now()
+        while await self.csr.read32(regs.FREE_SLOTS) & 0x7FF != count:
+            if cycle_now() - start > limit:
+                raise TestFailure(failure)
+            await self.cycles(16)
 
 
 @pyuvm.test()
