@@ -651,10 +651,10 @@ an inner group sets every bit again.
 
 A release makes the map copy RELEASED with the chunk's lap, decrements the
 group's used count, changes the slot's generation, clears any pending result
-of the slot, and returns the slot to the free list after a short quarantine.
-At quiesce every slot is either free, in quarantine or owned by exactly one
-OWNED copy, and ``FREE_SLOTS`` plus the used counts of all groups equals
-``SLOTS``.
+of the slot, and returns the slot to the free list through a quarantine, 16
+cycles after the release executes. At quiesce every slot is either free, in
+quarantine or owned by exactly one OWNED copy, and ``FREE_SLOTS`` plus the
+used counts of all groups equals ``SLOTS``.
 
 8.4  Duplicates, Copies and Re-sends
 ------------------------------------
@@ -909,8 +909,10 @@ arm. At two streams lane ``LANES + i`` is lane *i* of the high row.
 An accumulation four cycles behind another on the same row takes its operand
 from the forwarding path and does not read the stored word (section 7), so
 an error injected into that earlier write is neither seen nor counted by it.
-Tests that need the error read must leave at least eight cycles between the
-two rows.
+Two packets to one row that are sent back to back on ``s_axis`` can reach the
+accumulator four or eight cycles apart, so whether the second reads an error
+injected into the write of the first is free. Tests that need the error read
+must leave at least eight cycles between the two rows.
 
 
 11  Egress
@@ -988,7 +990,8 @@ packet buffers while ``m_axis`` stalls waits in a one-beat skid register, and
 the packet buffers are read on registered state only, so ``m_axis_tready``
 reaches no internal RAM in the cycle it arrives. While ``m_axis_tready`` is
 held high, one beat is sent per cycle for as long as beats are ready,
-including from one packet to the next.
+including from one packet to the next. A beat is ready once its packet has
+been read into a packet buffer and checked (section 6.2).
 
 ``s_axis_tready`` never depends on ``m_axis_tready``. When egress is held,
 results stay pending in their slots, new contributions that need a slot are
@@ -1260,6 +1263,9 @@ Address    Name               Access   Reset       Content
                                                    m_axis
 =========  =================  =======  ==========  ================================================
 
+Bits that the map does not list read 0 and ignore writes, except in ``CMD0``
+to ``CMD4``, which keep all 32 bits.
+
 13.2  Register Notes
 --------------------
 
@@ -1277,8 +1283,9 @@ at two.
 owns a slot. ``GRP_STATUS`` shows the group in ``COUNTER_GROUP``. Its state
 field reads 0 FREE, 1 ACTIVE, 2 DRAINING and 3 ABORTING. Its child_order bit
 is that of the active configuration, so after a modify it shows the new value
-from the epoch flip on. When
-``COUNTER_GROUP`` is not below ``GROUPS``, the registers 0x094 to 0x0A4 read 0.
+from the epoch flip on. A FREE group keeps the quota and child_order bit that
+it last had, also after a retire or an abort. When ``COUNTER_GROUP`` is not
+below ``GROUPS``, the registers 0x094 to 0x0A4 read 0.
 
 Every counter is 32 bits and wraps. Reset and the initialization sweep clear
 every counter, including the per-group counters of every group, and CREATE
@@ -1333,6 +1340,9 @@ Code  Name                 Recorded when                                       C
 7     COPY_DROPPED         a copy or re-send request is dropped                none
 8     NOTIFY_DROPPED       a notification is dropped                           none
 ====  ===================  ==================================================  ==========
+
+The order of the ECC_UNCORRECTABLE records of one error and the POISON_ABORT
+record of its chunk is free.
 
 The fields of the oldest record are listed below. All three registers read 0
 when the queue is empty.
@@ -1435,6 +1445,9 @@ testbench must accept both.
        nothing. Rows of an accepted replay taken after the chunk's generation
        has changed are discarded. Every parking slot is released exactly once
        in either case, by its replay or with its chunk.
+   * - a framing error of a contribution, and a replay or fold that reads
+       its poisoned rows before the abort executes
+     - The chunk is aborted once, with FRAMING or with POISON.
    * - replays of different chunks
      - The order is free. Each chunk still sums in its own child order.
    * - a ``GRP_STATUS`` read and a modify that changes child_order
@@ -1510,12 +1523,14 @@ An AXI4-Lite transfer in progress is lost.
 The deassertion of ``rst_n`` is synchronized by two flops, so the block leaves
 reset on the second rising edge of ``clk`` after ``rst_n`` rises. From the
 next cycle the AXI4-Lite port accepts reads and writes. An initialization
-sweep then runs for ``max(GROUPS x MAX_WINDOW, SLOTS) + 16`` cycles (16,400
-at the default size). It sets every group FREE, every map copy UNUSED and
-every slot FREE, clears the per-group counters and fills the free list. During
-the sweep every bit of ``s_axis_tready`` and ``m_axis_tvalid`` stays low and
-``CMD_PUSH`` answers SLVERR. When the sweep ends, ``STATUS.init_done`` reads 1
-and each ingress stream opens if its bit of ``CTRL.ingress_enable`` is set.
+sweep then runs for ``max(GROUPS x MAX_WINDOW, SLOTS) + 1`` cycles (16,385 at
+the default size), counted from the edge at which the block leaves reset to
+the first edge after which ``s_axis_tready`` can be high. It sets every group
+FREE, every map copy UNUSED and every slot FREE, clears the per-group counters
+and fills the free list. During the sweep every bit of ``s_axis_tready`` and
+``m_axis_tvalid`` stays low and ``CMD_PUSH`` answers SLVERR. When the sweep
+ends, ``STATUS.init_done`` reads 1 and each ingress stream opens if its bit of
+``CTRL.ingress_enable`` is set.
 
 
 17  Performance Targets

@@ -632,4 +632,4 @@ review or a feature not built, with its reason.
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
 | Child-order model timing | The reference model allows 128 cycles for each replay, starting a header lag after the fold, to decide whether a contribution folds or parks and when parking slots come back. Loads far above the tests' (many chunks with replays waiting near a quota limit) can exceed that allowance, so the child-order tests give their groups quota slack. A chunk that expires while its own replays are queued is reported by the model as undecided and is not a test case. |
 | Pipeline model and the RTL | The Murphi child-order runs use two reserved replay entries where the RTL has four, three children and one ordered group, and leave out stage A's extra cycle, the rotating pick, the prefetch timing and two chunks draining at once (`model/README.rst`). |
-| Later work | A second stream, reduce-scatter and all-gather, and the hardware barrier are not built. The slot-op pipeline model has no one-op-per-cycle run with child-order aborts, whose run did not fit in five minutes, and its bounds at one op per cycle are derived, not timed (`model/README.rst` section 5). |
+| Later work | Reduce-scatter, all-gather and the hardware barrier are not built. The slot-op pipeline model has no one-op-per-cycle run with child-order aborts, whose run did not fit in five minutes, and its bounds at one op per cycle are derived, not timed (`model/README.rst` section 5). |
