@@ -332,3 +332,48 @@ class Fp8Mismatch(SbrTest):
         for group, seq in ((10, 0), (10, 1), (11, 0)):
             if len(self.seen(group, seq, "down")) != 1:
                 raise TestFailure(f"g{group} s{seq} did not complete after its mismatches")
+
+
+@pyuvm.test()
+class RetransmitDrops(SbrTest):
+    """Retransmissions dropped by the static checks and by later ones, each counted once."""
+
+    async def body(self):
+        p = ones(32)
+        await self.create(0, children=2, epoch=3, window_log2=1, quota=2)
+
+        async def step(name, child, reason, payload, epoch=3, **fields):
+            self.send(0, 0, child, payload, epoch=epoch, **fields)
+            await self.drained(100)
+            self.expect_reason(0, 0, child, reason)
+            values = await self.csr.group_counters(0)
+            for counter in ("packets", "drops", "retransmits"):
+                low, high = self.model.counters.bounds(("group", 0, counter))
+                if low != high:
+                    raise TestFailure(f"model leaves g0 GRP_{counter.upper()} open "
+                                      f"({low}..{high}) after {name}")
+                if values[counter] != low:
+                    self.defer(f"after {name}: g0 GRP_{counter.upper()} = {values[counter]}, "
+                               f"model {low}")
+
+        # checks 2 to 5
+        await step("opcode 7", 0, regs.BAD_OPCODE, p, opcode=7, retransmit=1)
+        await step("dtype 9", 0, regs.BAD_DTYPE, p, dtype=9, retransmit=1)
+        await step("length 0", 0, regs.BAD_LENGTH, b"", length=0, beats=1, retransmit=1)
+        await step("bit 15", 0, regs.BAD_FLAGS, p, flag_reserved=1, retransmit=1)
+        await step("N set", 0, regs.BAD_FLAGS, p, notify=1, retransmit=1)
+
+        # version 2 counts in no group
+        await step("version 2", 0, regs.BAD_VERSION, p, version=2, retransmit=1)
+
+        # later checks and the slot state
+        await step("epoch 2", 0, regs.STALE_EPOCH, p, epoch=2, retransmit=1)
+        await step("first contribution", 0, regs.NONE, p)
+        await step("second copy of child 0", 0, regs.DUPLICATE, p, retransmit=1)
+        await step("retransmitted last child", 1, regs.NONE, p, retransmit=1)
+        await self.drained(300)
+        if len(self.seen(0, 0, "down")) != 1:
+            raise TestFailure("chunk 0 did not complete")
+        await step("retransmission in HOLD", 1, regs.RETRANSMIT_ANSWERED, p, retransmit=1,
+                   port=0x31)
+        await step("retransmitted mismatch", 1, regs.MISMATCH, ones(16), retransmit=1)
