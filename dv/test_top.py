@@ -120,9 +120,15 @@ TWO_STREAMS_SMALL = {
                      "PausedStaleSlot", "IngressEnablePerStream", "ResetMidPacket"],
 }
 
+# Resets of a few cycles in mid-accumulation, also at the default build
+SHORT_RESETS = {
+    "test_reset": ["ShortResets"],
+}
+
 # The small builds run every test except those of the performance targets
 PLANS = {name: EVERY_BUILD for name in BUILDS}
-PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER, MEETINGS)
+PLANS["full"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, FP8, CHILD_ORDER, MEETINGS,
+                      SHORT_RESETS)
 PLANS["small"] = {m: None for m in ALL_MODULES
                   if m not in FULL_ONLY and m not in TWO_STREAMS_ONLY}
 PLANS["dual"] = merge(EVERY_BUILD, CORNER_CASES, PERFORMANCE, TWO_STREAMS)

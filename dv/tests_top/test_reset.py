@@ -6,7 +6,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from sbr_model import regs
+from sbr_model import arith, regs
 from tb.base import SbrTest
 from tb.bench import TestFailure, cycle_now
 from tb.traffic import Job
@@ -93,6 +93,48 @@ class ResetMidTraffic(ResetTest):
             cfg = await self.create(group, children=children, window_log2=1, quota=4)
             jobs.append(Job(self.traffic, group, cfg, chunks=6, seed=10 + group, length=512))
         await self.run_jobs(jobs, limit=40000)
+        self.check_violations()
+
+
+@pyuvm.test()
+class ShortResets(ResetTest):
+    """Resets of 1 to 4 cycles while a 4-child group accumulates 1 KiB FP32 rows."""
+
+    timeout_cycles = 400_000
+
+    async def body(self):
+        cocotb.start_soon(self.watch_reset())
+        ingress = self.env.ingress
+        for width in (1, 2, 3, 4):
+            cfg = await self.create(0, children=4, window_log2=1, quota=4)
+
+            # Polling stops before the reset, because a reset loses an AXI4-Lite transfer
+            # in progress.
+            self.csr.polling = False
+            await self.poller
+
+            # accumulate chunk 0
+            job = Job(self.traffic, 0, cfg, chunks=1 << 20, dtype=arith.DT_FP32, seed=width)
+            self.traffic.add(job)
+            before = ingress.accepted
+            job.start()
+
+            # two contributions are in, so rows of the second are being summed
+            while ingress.accepted - before < 2:
+                await self.cycles(1)
+            await self.cycles(2 * width)
+            job.stopped = True
+
+            # reset() holds rst_n low over one rising edge more than it is given
+            await self.hard_reset(width - 1)
+            await self.wait_init()
+            self.poller = cocotb.start_soon(self.csr.poll_completions())
+
+            # traffic after the reset
+            cfg = await self.create(1, children=4, window_log2=1, quota=4)
+            job = Job(self.traffic, 1, cfg, chunks=4, dtype=arith.DT_FP32, seed=10 + width)
+            await self.run_jobs([job], limit=20000)
+            self.report(f"chunks after the {width}-cycle reset", len(job.results))
         self.check_violations()
 
 

@@ -93,7 +93,7 @@ in CI. `SBR_ONLY=<build>-<module>` runs one module on one build.
 
 | Build | Slots | Groups | Children | Bits | Streams | Top-level tests |
 |---|---|---|---|---|---|---|
-| `full` | 1024 | 1024 | 64 | 1024 | 1 | common set, corner cases, `test_fp8`, `test_child_order`, the child-order cases of `test_review`, `test_traffic`, `test_review_latency`, `test_header_lag` |
+| `full` | 1024 | 1024 | 64 | 1024 | 1 | common set, corner cases, `test_fp8`, `test_child_order`, the child-order cases of `test_review`, `test_reset` ShortResets, `test_traffic`, `test_review_latency`, `test_header_lag` |
 | `small` | 64 | 16 | 4 | 512 | 1 | every module except the three performance modules and `test_streams` |
 | `sparse` | 64 | 1024 | 32 | 512 | 1 | common set |
 | `dense` | 1024 | 16 | 64 | 1024 | 1 | common set |
