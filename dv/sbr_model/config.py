@@ -92,6 +92,9 @@ class Timing:
     # header accepted this close after the end of a packet whose accumulation read an
     # uncorrectable word, which can be decided before that packet's poison op
     poison_window: int = 256
+    # The same for a packet whose framing was cut. Its abort follows the packet's rows
+    # through the datapath, so the window covers a header lag, the rows and the abort op.
+    framing_window: int = 96
     # release to the slot being back in the free list
     quarantine_window: int = 64
     # the model sees an event a few cycles before the op that sets a deadline

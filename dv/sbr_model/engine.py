@@ -72,7 +72,8 @@ class MapCopy:
     mark: int = 0
     # cycle of the release
     since: int = 0
-    # chunk aborted by a poisoned accumulation, whose poison op can follow later headers
+    # chunk aborted by a poisoned accumulation or a framing error, whose abort can follow
+    # later headers
     poisoned: object = None
 
 
@@ -102,6 +103,8 @@ class Slot:
     touches: list = field(default_factory=list)
     # corrupted words of row 0: lane -> uncorrectable
     corrupt: dict = field(default_factory=dict)
+    # rows written with the poison code by a packet whose framing was cut
+    cut_rows: int = 0
     # child-order chunk: lowest child not yet folded, parked contributions by child, and
     # the cycle by which each replay made so far has surely been accepted
     ordered: bool = False
@@ -878,15 +881,18 @@ class Engine:
         late_mark = 0
         distance = (lap - own.lap) & LAP_MASK
         behind = own.poisoned
+        window = self.timing.poison_window
+        if own.mark == regs.NT_FRAMING:
+            window = self.timing.framing_window
         if (own.state == RELEASED and behind is not None and distance == 0
-                and behind.seq == h.seq and self.now - own.since < self.timing.poison_window):
+                and behind.seq == h.seq and self.now - own.since < window):
             if behind.ordered:
-                raise Ambiguous(f"g{group.number} s{h.seq}: header behind the poison op of "
-                                "a child-order chunk")
+                raise Ambiguous(f"g{group.number} s{h.seq}: header behind the abort of a "
+                                "child-order chunk")
             if dry:
-                raise Ambiguous(f"g{group.number} s{h.seq}: header behind a poison op in the "
+                raise Ambiguous(f"g{group.number} s{h.seq}: header behind an abort in the "
                                 "flip window")
-            outcome = self._behind_poison(behind, packet)
+            outcome = self._behind_poison(behind, packet, own.mark)
             if ack_slot is not None:
                 self._ack(ack_slot, h.child)
             return outcome
@@ -1033,10 +1039,10 @@ class Engine:
         if slot.cfg.child_order and ordered_sum(h.opcode, h.dtype):
             slot.ordered = True
             if h.child != 0:
-                if self._framing_bad(packet):
-                    raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error on a park")
                 slot.bitmap = 1 << h.child
                 self._park_contribution(slot, packet)
+                if self._framing_bad(packet):
+                    self._framing_abort(slot)
                 return Outcome(0, slot=slot)
             slot.cursor = 1
         slot.bitmap = 1 << h.child
@@ -1127,9 +1133,9 @@ class Engine:
         h = packet.header
         slot.bitmap |= 1 << h.child
         if h.child != slot.cursor:
-            if self._framing_bad(packet):
-                raise Ambiguous(f"g{slot.group} s{slot.seq}: framing error on a park")
             self._park_contribution(slot, packet)
+            if self._framing_bad(packet):
+                self._framing_abort(slot)
             return outcome
 
         if slot.cursor_due > self.now:
@@ -1266,13 +1272,14 @@ class Engine:
         group.used -= len(slot.parks)
         slot.parks.clear()
 
-    def _behind_poison(self, slot, packet):
-        """Header of a chunk whose poison op may still be behind it.
+    def _behind_poison(self, slot, packet, mark):
+        """Header of a chunk whose poison or framing abort may still be behind it.
 
         Decided first, the header meets the chunk in ACCUM, and an accepted contribution
         reads the poisoned words again unless its operand is forwarded or its rows are
-        discarded at issue. Decided after the poison op, it finds the copy released with
-        the POISON mark. Either way the chunk sends no result and one notification.
+        discarded at issue. Every word of a row that a cut packet left poisoned counts.
+        Decided after the abort, it finds the copy released with the abort's mark. Either
+        way the chunk sends no result and one notification.
         """
         h = packet.header
         if self._framing_bad(packet):
@@ -1287,28 +1294,43 @@ class Engine:
             before = 0
             slot.bitmap |= 1 << h.child
             slot.order.append(h.child)
-            for two in slot.corrupt.values():
-                if two:
-                    self._count("ecc_uncorrectable", certain=False)
-                    self._count(("group", slot.group, "errors"), certain=False)
-                    self._record((regs.EV_ECC_UNCORRECTABLE, slot.group, slot.seq),
-                                 certain=False)
+            words = sum(slot.corrupt.values()) + slot.cut_rows * self.config.lanes
+            for _ in range(words):
+                self._count("ecc_uncorrectable", certain=False)
+                self._count(("group", slot.group, "errors"), certain=False)
+                self._record((regs.EV_ECC_UNCORRECTABLE, slot.group, slot.seq),
+                             certain=False)
         after = regs.RESULT_UNEXPECTED if h.result else regs.STALE_CHUNK
         self._count_header(h, {before, after})
         if not h.result:
             header = Header(version=HDR_VERSION, opcode=h.opcode, dtype=h.dtype, notify=1,
                             group=h.group, epoch=h.epoch, seq=h.seq, child=h.child,
-                            status=regs.NT_POISON)
+                            status=mark)
             self._expect(Egress(header, 0, packet.src_port, 0, b"", kind="late"),
                          optional=True)
         return Outcome(before, frozenset({before, after}), slot=slot)
 
+    def _framing_abort(self, slot, cut_rows=0):
+        """Framing error of an accepted packet; a parked packet poisons no chunk row."""
+        self._count("framing")
+        # the abort follows the framing check on the packet's last beat
+        self.release_at = self.packet_end
+        self._abort_chunk(slot, regs.NT_FRAMING, regs.EV_FRAMING)
+        released = self.groups[slot.group].map[slot.pos][slot.copy]
+        if released.state == RELEASED:
+            slot.cut_rows = cut_rows
+            released.poisoned = slot
+
+    def _cut_rows(self, packet):
+        """Rows of a packet with a framing error that are written with the poison code."""
+        beat_bytes = self.config.beat_bytes
+        good = min(packet.sent_beats(beat_bytes), packet.declared_beats(beat_bytes) - 1)
+        return self.rows(packet) - payload_rows(packet.header.dtype, good * beat_bytes,
+                                                beat_bytes)
+
     def _after_write(self, slot, packet, complete=False):
         if self._framing_bad(packet):
-            self._count("framing")
-            # the abort follows the framing check on the packet's last beat
-            self.release_at = self.packet_end
-            self._abort_chunk(slot, regs.NT_FRAMING, regs.EV_FRAMING)
+            self._framing_abort(slot, self._cut_rows(packet))
             return Outcome(0, slot=slot)
         if complete or (not slot.ordered and slot.bitmap == slot.mask):
             if slot.ordered and not slot.downward and slot.order != list(range(slot.cfg.children)):

@@ -667,6 +667,34 @@ def test_headers_behind_a_poisoned_accumulation_allow_either_order():
     assert (notice.dest, notice.header.status) == (0x46, regs.NT_POISON)
 
 
+@pytest.mark.parametrize("beats, poisoned", [(1, 7), (3, 5), (11, 1)])
+def test_headers_behind_a_framing_abort_allow_either_order(beats, poisoned):
+    bench = Bench()
+    bench.create(20, children=3)
+    fp32 = arith.DT_FP32
+    p = np.ones(256, dtype=np.float32).tobytes()
+    bench.send(20, 0, 0, p, dtype=fp32)
+    bench.send(20, 0, 1, p, dtype=fp32, beats=beats)
+    # decided before the abort, child 2 reads every word of the rows left poisoned
+    behind = bench.send(20, 0, 2, p, dtype=fp32, gap=1, port=0x47)
+    assert behind.alternatives == {0, regs.STALE_CHUNK}
+    (notice,) = bench.drain()
+    assert notice.header.status == regs.NT_FRAMING and notice.mcast
+    late = [e for e in bench.engine.expected if e.packet.kind == "late"]
+    assert [(e.packet.dest, e.packet.header.status, e.optional) for e in late] == \
+        [(0x47, regs.NT_FRAMING, True)]
+    words = poisoned * bench.engine.config.lanes
+    counts = bench.engine.counters
+    assert counts.bounds("ecc_uncorrectable") == (0, words)
+    assert counts.bounds(("group", 20, "errors")) == (1, 1 + words)
+    assert counts.bounds("framing") == (1, 1)
+    # long after, the released copy answers with its mark
+    later = bench.send(20, 0, 2, p, dtype=fp32, gap=400, port=0x48)
+    assert later.reason == regs.STALE_CHUNK and not later.alternatives
+    (notice,) = bench.drain()
+    assert (notice.dest, notice.header.status) == (0x48, regs.NT_FRAMING)
+
+
 def test_resend_interval_edges():
     bench = Bench()
     bench.create(19, children=1, is_root=0, parent_port=4, window_log2=0, resend_interval=8)

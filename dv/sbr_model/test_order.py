@@ -406,6 +406,51 @@ def test_parked_error_never_read_is_never_counted():
 
 
 # ----------------------------------------------------------------------------
+# Framing errors on parks
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("beats", [2, 11])
+def test_opening_park_cut_short_aborts_its_chunk(beats):
+    p = bf16_payload([1.0] * 512)
+    bench = order_bench(children=2, window_log2=0, quota=8)
+    assert bench.send(5, 0, 1, p, port=31, beats=beats).reason == 0
+    (notice,) = bench.drain()
+    assert (notice.kind, notice.header.status) == ("notify", regs.NT_FRAMING)
+    assert (notice.mcast, notice.dest) == (1, 0x105)
+    engine = bench.engine
+    assert engine.groups[5].used == 0
+    assert engine.free_slots() == engine.config.slots
+    assert engine.events == [(regs.EV_FRAMING, 5, 0)]
+
+    # child 0 finds the chunk released with the FRAMING mark
+    bench.step(2000)
+    assert bench.send(5, 0, 0, p, port=32).reason == regs.STALE_CHUNK
+    (late,) = bench.drain()
+    assert (late.kind, late.dest, late.header.child) == ("late", 32, 0)
+    assert late.header.status == regs.NT_FRAMING
+    counts = engine.counters
+    assert counts.bounds("framing") == (1, 1)
+    assert counts.bounds(("group", 5, "errors")) == (1, 1)
+    assert counts.bounds("ecc_uncorrectable") == (0, 0)
+    assert counts.bounds("parks") == (1, 1) and counts.bounds("replays") == (0, 0)
+
+
+def test_later_park_cut_short_releases_every_parked_slot():
+    p = bf16_payload([1.0] * 512)
+    bench = order_bench(children=4, window_log2=0, quota=8)
+    assert bench.send(5, 0, 3, p).reason == 0
+    assert bench.send(5, 0, 2, p, beats=5).reason == 0
+    (notice,) = bench.drain()
+    assert notice.header.status == regs.NT_FRAMING
+    assert bench.engine.groups[5].used == 0
+    assert bench.engine.free_slots() == bench.engine.config.slots
+    assert bench.send(5, 0, 0, p, gap=2000).reason == regs.STALE_CHUNK
+    (late,) = bench.drain()
+    assert late.header.status == regs.NT_FRAMING
+    assert bench.engine.counters.bounds("parks") == (2, 2)
+
+
+# ----------------------------------------------------------------------------
 # Random orders against an independent fold
 # ----------------------------------------------------------------------------
 

@@ -622,7 +622,7 @@ review or a feature not built, with its reason.
 | Age-window storage | The newest chunk of every window position is held in 16 banks of `GROUPS` x 33 bits, which at full size map to 128 of the 128 x 64 1R1W macros. |
 | Header lag outside its conditions | The 57-cycle bound from a header beat to its decision holds while each packet spawns at most its receipt ack, one release and one sent op, `m_axis` is not held and no background op waits, and one of its terms (16 spawned ops already queued) is an allowance rather than a proof. Spawned ops are issued ahead of headers, so a backlog of sent ops after `m_axis` has been held, or the releases of an abort walk, can hold a header longer; ingress still admits no ninth waiting header, so nothing is lost. |
 | A worker far ahead of its group | The lap is 4 bits. A contribution more than 8 laps (16 W chunks) ahead of the newest chunk of its window position, which no correct worker sends, can allocate a slot and move that position's newest chunk forward, after which the position's own chunks are dropped as STALE_CHUNK until the group's next epoch (specification section 18). |
-| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word is allowed either order against that packet's poison op, so its outcome is accepted from two rather than predicted. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. When the deadline windows of several expiries overlap, the model accepts whichever of their notifications a full notification queue keeps rather than predicting them. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
+| Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word, or up to 96 cycles after a packet whose framing was cut, is allowed either order against that packet's poison or framing abort, so its outcome is accepted from two rather than predicted, and the uncorrectable words it reads from a range. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. When the deadline windows of several expiries overlap, the model accepts whichever of their notifications a full notification queue keeps rather than predicting them. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
