@@ -11,7 +11,7 @@ import pyuvm
 
 from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
-from tb.bench import TestFailure, cycle_now, inject_word
+from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
 from tb.traffic import FP8_NUMPY, Crowd, Job, Parent, int_sum, make_payload
 
 FP32 = arith.DT_FP32
@@ -631,6 +631,84 @@ class ParkedRowErrors(OrderTest):
         self.expect_payload(self.one(1, 2, "down"), reference(SUM, BF16, payloads),
                             "after a poisoned chunk")
         await self.free_all([1])
+
+
+# ----------------------------------------------------------------------------
+# A park cut short
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ParkCutShort(OrderTest):
+    """A parked opening contribution with tlast early or late aborts its chunk for FRAMING."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.raw = RawEgress("raw", self)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.egress.ap.connect(self.raw.analysis_export)
+
+    def notices(self, group, mcast):
+        """Status, destination and child of every notification of the group on m_axis."""
+        return [(p.header.status, p.dest, p.header.child) for p in self.raw.packets
+                if p.header.group == group and p.header.notify and p.mcast == mcast]
+
+    async def expect_model(self, name, address, key):
+        value = await self.csr.read32(address)
+        low, high = self.model.counters.bounds(key)
+        if (low, high) != (value, value):
+            self.defer(f"{name} {value}, model {low}..{high}")
+
+    async def body(self):
+        rng = np.random.default_rng(171 + SEED)
+        declared = -(-1024 // self.config.beat_bytes)
+        await self.csr.write32(regs.INT_ENABLE, regs.INT_ECC_UNCORRECTABLE)
+        # tlast on the third beat, and three beats after beat P
+        for group, beats in ((1, 2), (2, declared + 3)):
+            cfg = await self.create_ordered(group, children=2, window_log2=0, quota=8)
+            payloads = [spread_payload(rng, BF16, 1024) for _ in range(2)]
+            port = 0x50 + group
+            where = f"g{group}, tlast after {beats} payload beats"
+
+            # child 1 parks and is cut short
+            self.send(group, 0, 1, payloads[1], beats=beats)
+            await self.drained(2000)
+            if self.notices(group, 1) != [(regs.NT_FRAMING, cfg.mcast_group, 0)]:
+                self.defer(f"{where}: notifications {self.notices(group, 1)} 2,000 cycles "
+                           "after the cut park, expected one FRAMING to mcast_group")
+            used = await self.status(group) & 0x7FF
+            if used != self.model.group_status(group) & 0x7FF:
+                self.defer(f"{where}: GRP_STATUS used {used} after the cut park, model "
+                           f"{self.model.group_status(group) & 0x7FF}")
+            await self.expect_model(f"{where}: FRAMING_ERRORS", regs.FRAMING_ERRORS, "framing")
+
+            # child 0 finds the chunk aborted
+            self.send(group, 0, 0, payloads[0], port=port)
+            await self.drained(300)
+            self.expect_reason(group, 0, 0, regs.STALE_CHUNK)
+            await self.expect_model(f"{where}: DROP_COUNT[STALE_CHUNK]",
+                                    regs.drop_count(regs.STALE_CHUNK), ("drop", regs.STALE_CHUNK))
+            if self.notices(group, 0) != [(regs.NT_FRAMING, port, 0)]:
+                self.defer(f"{where}: late notifications {self.notices(group, 0)}, expected "
+                           "one FRAMING to child 0")
+            if self.notices(group, 1) != [(regs.NT_FRAMING, cfg.mcast_group, 0)]:
+                self.defer(f"{where}: notifications {self.notices(group, 1)} after child 0, "
+                           "expected only the FRAMING one")
+            await self.expect_model(f"{where}: ECC_UNCORRECTABLE", regs.ECC_UNCORRECTABLE,
+                                    "ecc_uncorrectable")
+
+        await self.expect_model("PARKS", regs.PARKS, "parks")
+        await self.expect_model("REPLAYS", regs.REPLAYS, "replays")
+        for group in (1, 2):
+            errors = (await self.csr.group_counters(group))["errors"]
+            low, high = self.model.counters.bounds(("group", group, "errors"))
+            if (low, high) != (errors, errors):
+                self.defer(f"g{group} GRP_ERRORS {errors}, model {low}..{high}")
+        status = await self.csr.read32(regs.INT_STATUS)
+        if status & regs.INT_ECC_UNCORRECTABLE or int(self.dut.irq.value):
+            self.defer(f"INT_STATUS 0x{status:x} irq {self.dut.irq.value} with no "
+                       "uncorrectable word read")
 
 
 # ----------------------------------------------------------------------------

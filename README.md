@@ -374,10 +374,11 @@ every FP type at a root and an inner node in child, reverse and random
 orders bit for bit against the model and against a NumPy child-order sum,
 INT32, min and max, duplicates, parks refused by quota and pool, aborts,
 expiries, retires and poison with parked slots, ECC errors in parked rows, a
-park followed at once by its replay, a modify between modes under traffic,
-and the widest group in reverse order, at the `full` and `small` builds.
-`test_review` holds the DR-22 to DR-26 cases at both builds, and
-`test_review_latency` ReplayRunLatency times runs of replays.
+park cut short by an early or a late `tlast`, a park followed at once by its
+replay, a modify between modes under traffic, and the widest group in reverse
+order, at the `full` and `small` builds. `test_review` holds the DR-22 to
+DR-26 cases at both builds, and `test_review_latency` ReplayRunLatency times
+runs of replays.
 
 The figures below were measured by `make test`, run by `make coverage` in the
 `.ci/run` of revision 5df679d, at the default build unless the row names another, with 1 KiB BF16 contributions
