@@ -56,7 +56,8 @@ EVERY_BUILD = {
 CORNER_CASES = {
     "test_datapath": ["SpecialValues", "SameSlotFull", "SameSlotShort"],
     "test_commands": ["QuotaCut"],
-    "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors"],
+    "test_reliability": ["RetransmitCopy", "RetireWithParentOutstanding", "EccErrors",
+                         "UncorrectableBurst"],
     "test_schedule": None,
 }
 

@@ -492,3 +492,63 @@ class WeightsSeenOnEgress(SbrTest):
             checked += 1
         if checked < 2:
             raise TestFailure(f"class order {classes} leaves too few rounds to check")
+
+
+@pyuvm.test()
+class UncorrectableBurst(SbrTest):
+    """Rows left poisoned by cut packets, read by the next child while counters are read."""
+
+    async def body(self):
+        group = 5
+        fp32 = arith.DT_FP32
+        ones = b"\x00\x00\x80\x3f" * 256
+        await self.create(group, children=3, window_log2=1, quota=4)
+        await self.csr.write32(regs.COUNTER_GROUP, group)
+        readings = []
+        # tlast of child 1 on its second, third and fourth beat
+        for seq, beats in enumerate((1, 2, 3)):
+            self.send(group, seq, 0, ones, dtype=fp32)
+            self.send(group, seq, 1, ones, dtype=fp32, beats=beats)
+            self.send(group, seq, 2, ones, dtype=fp32)
+            for _ in range(40):
+                readings.append((await self.csr.read32(regs.ECC_UNCORRECTABLE),
+                                 await self.csr.read32(regs.GRP_ERRORS)))
+            await self.drained(300)
+        await self.settle()
+
+        # counts against the model
+        uncorrectable = await self.csr.read32(regs.ECC_UNCORRECTABLE)
+        errors = (await self.csr.group_counters(group))["errors"]
+        low, high = self.model.counters.bounds("ecc_uncorrectable")
+        self.report("ECC_UNCORRECTABLE", f"{uncorrectable}, model {low}..{high}")
+        if not low <= uncorrectable <= high:
+            raise TestFailure(f"ECC_UNCORRECTABLE {uncorrectable}, model {low}..{high}")
+        low, high = self.model.counters.bounds(("group", group, "errors"))
+        self.report("GRP_ERRORS", f"{errors}, model {low}..{high}")
+        if not low <= errors <= high:
+            raise TestFailure(f"g{group} GRP_ERRORS {errors}, model {low}..{high}")
+
+        # A poisoned row reads as uncorrectable in every lane, and every record of the
+        # group counts once in GRP_ERRORS.
+        if not uncorrectable:
+            raise TestFailure("no poisoned row was read, so the burst never happened")
+        if uncorrectable % self.config.lanes:
+            raise TestFailure(f"ECC_UNCORRECTABLE {uncorrectable} is not a whole number of "
+                              f"{self.config.lanes}-word rows")
+        if await self.csr.read32(regs.NOTIFY_DROPS):
+            raise TestFailure("notifications dropped, so POISON aborts cannot be counted")
+        framing = await self.csr.read32(regs.FRAMING_ERRORS)
+        corrected = await self.csr.read32(regs.ECC_CORRECTED)
+        poison = [p for p in self.seen(group, kind="notify") if p.header.status == regs.NT_POISON]
+        if errors != uncorrectable + corrected + framing + len(poison):
+            raise TestFailure(f"g{group} GRP_ERRORS {errors} for {uncorrectable} uncorrectable "
+                              f"and {corrected} corrected words, {framing} framing errors and "
+                              f"{len(poison)} POISON aborts")
+
+        # reads during the burst see each count before or after an update
+        for index, (words, total) in enumerate(readings):
+            earlier = readings[index - 1] if index else (0, 0)
+            if words < earlier[0] or total < earlier[1] or words > uncorrectable \
+                    or total > errors:
+                raise TestFailure(f"read {index} gave ECC_UNCORRECTABLE {words} and GRP_ERRORS "
+                                  f"{total} after {earlier}, final {uncorrectable} and {errors}")

@@ -111,11 +111,11 @@ and the build's widest group (`test_datapath` OpsTypesRoot and OpsTypesInner,
 RetireWithParentOutstanding, and all of `test_children`). The corner cases of
 the requirements (`test_datapath` SpecialValues, SameSlotFull and
 SameSlotShort, `test_commands` QuotaCut, `test_reliability` RetransmitCopy,
-RetireWithParentOutstanding and EccErrors), with all of `test_schedule`
-(forwarded reads over stale and poisoned rows, poison through the forward and
-at the macro, the builder's earliest read), run at 512 and 1,024 bits. The
-64-child group is exercised at the default build by `test_children`
-WidestGroup and WidestGroupLoss.
+RetireWithParentOutstanding, EccErrors and UncorrectableBurst), with all of
+`test_schedule` (forwarded reads over stale and poisoned rows, poison through
+the forward and at the macro, the builder's earliest read), run at 512 and
+1,024 bits. The 64-child group is exercised at the default build by
+`test_children` WidestGroup and WidestGroupLoss.
 
 ## Use
 
