@@ -602,6 +602,53 @@ alone at 128 slots and 128 groups and two streams
 `sbr_accum_ctrl` (1,542.6 ps) and `sbr_result_builder` (1,690.7 ps) miss the
 1,500 ps stage limit (known issues).
 
+## RTL repairs
+
+Five faults seen at the ports of `sbr_top` are repaired in revision 6eab217.
+Each has a top-level case that failed on the RTL before the repair and passes
+on it. The repairs are listed below.
+
+| Fault | Repair | Case |
+|---|---|---|
+| At two streams the rows of a paused packet were summed into another group's chunk once its slot's generation had wrapped back to the same value | Stage A reports the slot of every generation write, and each decision waiting in a stream queue or the replay queue keeps a stale flag from its push on. A stale decision is discarded at its start and no longer holds the same-chunk search. | `test_streams` GenerationWrapPause (`dual_small`, `dual`) |
+| A parked contribution cut short never aborted its chunk | A park decision names its chunk, and the framing op and record of its rows go to that chunk | `test_child_order` ParkCutShort (`full`, `small`) |
+| A run of uncorrectable words beside register reads overflowed a counter source queue and lost `GRP_ERRORS` updates | The counters give every source a room flag, and the per-word drains of the accumulator and the builder step only with room | `test_reliability` UncorrectableBurst (corner-case builds), and the counters unit test |
+| A retransmission dropped by the ingress checks was not counted in `GRP_RETRANSMITS` | The ingress drop event carries the header's T flag | `test_drops` RetransmitDrops (`small`, `dual_small`) |
+| A reset of one to four cycles during an accumulation fired `a_write_after_read` | Every assertion whose `$past` or `##` reaches two or more cycles back waits that many edges after reset | `test_reset` ShortResets (`small`, `full`) |
+
+The allocator proof and the stage A unit test also check that a slot's
+generation changes exactly in the cycles whose generation writes name it.
+
+The `.ci/run` of revision deb8c63, whose RTL is that of 6eab217, passed
+`make coverage` on a clean clone with an empty HOME on eight cores shared
+with synthesis and layout: 109 top-level and 172 unit and model pytest cases,
+line coverage of `rtl/` at 99.28% (833 of 839), branch coverage at 98.59%
+(1,326 of 1,345) and 138 of 138 cover points. `make formal` passed every
+proof, cover and property simulation, and of the 42 mutant rows 39 are killed,
+M07 and M23 are proved equivalent and M08 is waived. The whole run took 62
+minutes (3,689 s): lint and elab 75 s, `make coverage` 2,026 s, and `make
+formal` beside `make mutants` 1,588 s.
+
+`make gate` passed on revision 6eab217 (543,907 cells, `reset_from_x` and
+`GateMainPath`). `make synth` at full size was started on revision 6eab217
+and was still in technology mapping after 2 hours 50 minutes, when the
+working session ended, so the repairs have no full-size timing figure (known
+issues). The units that the repairs change were laid
+out on revision 6eab217 as listed below (`syn/README.rst` section 10).
+`sbr_agg_buffer` and `sbr_lane` changed only in assertions and elaborate to
+the same RTLIL as before the repairs.
+
+| Unit | Build | Cells | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|
+| `sbr_tracker` | 128 slots, 128 groups | 24,801 | 4 | 725.1 | 81.8 | 1,252.5 | 21.5 |
+| `sbr_accum_ctrl` | 128 slots, 128 groups | 19,993 | 3 | 229.0 | 62.9 | 665.3 | 11.0 |
+| `sbr_counters` | 128 slots, 128 groups | 17,753 | 3 | 1,146.6 | 59.1 | 1,529.7 | 11.8 |
+| `sbr_ingress` | 128 slots, 128 groups | 22,439 | 23 | 557.8 | 56.6 | 923.6 | 8.9 |
+
+Each has no router violation and no unrouted net. `sbr_slot_alloc` and
+`sbr_result_builder`, which the repairs also change, were not laid out on
+revision 6eab217 (known issues).
+
 ## Known issues
 
 Each entry is a failing or unmet check, a missed target, a weakness found by
@@ -609,7 +656,7 @@ review or a feature not built, with its reason.
 
 | Item | Reason |
 |---|---|
-| Two-stream unit stages | Synthesized alone at two streams (revision e24c844, 128 slots and 128 groups), `sbr_accum_ctrl` has a 1,542.6 ps stage from the registered lane error flags of a double row through their count to the ECC record FIFO, and `sbr_result_builder` a 1,690.7 ps stage from the check-stage row tag through the count of 128 lane flags to the ECC FIFO count. Both must be split so that the count of the two rows is registered before the FIFO. One attempt was made at these figures. |
+| Two-stream unit stages | Synthesized alone at two streams (revision e24c844, 128 slots and 128 groups), `sbr_accum_ctrl` has a 1,542.6 ps stage from the registered lane error flags of a double row through their count to the ECC record FIFO, and `sbr_result_builder` a 1,690.7 ps stage from the check-stage row tag through the count of 128 lane flags to the ECC FIFO count. Both must be split so that the count of the two rows is registered before the FIFO. One attempt was made at these figures. On revision 6eab217 `sbr_accum_ctrl` synthesized the same way has 1,535.2 ps on the same path, and its new generation watch is not among its worst paths. |
 | Second stream not closed | At two streams `make synth` at full size, the layouts, the formal harnesses, mutant rows on the new lines, cover points of the two-stream cases and the gate-level run have not been run. The per-stream payload RAM at 1,024 bits takes about 45 `fakeregfile_32x46` macros per stream, not yet synthesized at full size, and `sbr_arrival_order` is not in `PNR_UNITS`. |
 | Reverse order latency at two streams | `test_streams` ReverseOrderRate at `dual` passes its rate, but its worst chunk latency reads 10,227 cycles (mean 8,707), which the case does not judge. Its cause was not traced. |
 | Held egress check | `test_streams` HeldEgress counts every cycle a packet is presented on the held stream. The binding uses the registered `tready`, so a packet bound in the cycle the sink is paused stays presented for the whole hold and fails the case. It passes with the current seeds. The specification states no bound for this. |
@@ -626,8 +673,10 @@ review or a feature not built, with its reason.
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word, or up to 96 cycles after a packet whose framing was cut, is allowed either order against that packet's poison or framing abort, so its outcome is accepted from two rather than predicted, and the uncorrectable words it reads from a range. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. When the deadline windows of several expiries overlap, the model accepts whichever of their notifications a full notification queue keeps rather than predicting them. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
+| Model status of a FREE group | The specification keeps the last quota and child_order bit of a FREE group in `GRP_STATUS`, as the RTL does, but the reference model reads child_order 0 for a FREE group. No test reads the status of a retired or aborted ordered group, so no check compares the two. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Child-order and one-op-per-cycle layouts | No unit was laid out on the child-order RTL or on the one-op-per-cycle RTL, so neither has a layout figure. The second stream, which follows, changes nearly every unit that these two change (stage A, tracker, op issue, accumulator control, lanes, buffer, result builder, command engine, group table, reliability unit, registers and counters), so those units are laid out once, at the end of that work. The layout tables keep their FP8 rows with their revisions. |
+| Layouts of the current RTL | Four units that the RTL repairs change were laid out on revision 6eab217 at 128 slots and 128 groups, one stream (`sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress`). `sbr_slot_alloc` and `sbr_result_builder`, which the repairs also change, were not laid out on it for lack of time. Neither were the other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`), so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
+| Full-size synthesis of the repairs | `make synth` (one stream) was started on revision 6eab217 and stopped in technology mapping after 2 hours 50 minutes at the end of the working session, on a machine that also ran CI, the gate-level run and four layouts. The last full-size figure is that of revision ca10025 (RTL of b72049e), 777.9 ps of worst setup slack, which predates the second stream and these repairs. |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
