@@ -631,7 +631,7 @@ formal` beside `make mutants` 1,588 s.
 
 `make gate` passed on revision 6eab217 (543,907 cells, `reset_from_x` and
 `GateMainPath`). `make synth` at full size was started on revision 6eab217
-and was still in technology mapping after 2 hours 50 minutes, when the
+and was still in technology mapping after about three hours, when the
 working session ended, so the repairs have no full-size timing figure (known
 issues). The units that the repairs change were laid
 out on revision 6eab217 as listed below (`syn/README.rst` section 10).
@@ -676,7 +676,7 @@ review or a feature not built, with its reason.
 | Model status of a FREE group | The specification keeps the last quota and child_order bit of a FREE group in `GRP_STATUS`, as the RTL does, but the reference model reads child_order 0 for a FREE group. No test reads the status of a retired or aborted ordered group, so no check compares the two. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Layouts of the current RTL | Four units that the RTL repairs change were laid out on revision 6eab217 at 128 slots and 128 groups, one stream (`sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress`). `sbr_slot_alloc` and `sbr_result_builder`, which the repairs also change, were not laid out on it for lack of time. Neither were the other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`), so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
-| Full-size synthesis of the repairs | `make synth` (one stream) was started on revision 6eab217 and stopped in technology mapping after 2 hours 50 minutes at the end of the working session, on a machine that also ran CI, the gate-level run and four layouts. The last full-size figure is that of revision ca10025 (RTL of b72049e), 777.9 ps of worst setup slack, which predates the second stream and these repairs. |
+| Full-size synthesis of the repairs | `make synth` (one stream) was started on revision 6eab217 and stopped in technology mapping after about three hours at the end of the working session, on a machine that also ran CI, the gate-level run and four layouts. The last full-size figure is that of revision ca10025 (RTL of b72049e), 777.9 ps of worst setup slack, which predates the second stream and these repairs. |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
