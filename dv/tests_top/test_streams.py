@@ -527,8 +527,8 @@ class PausedStaleSlot(StreamTest):
         super().connect_phase()
         self.env.egress.ap.connect(self.raw.analysis_export)
 
-    async def fill(self, rng, length, count):
-        """Open chunks of filler groups, one contribution each, on both streams."""
+    async def filler_chunks(self, count, children):
+        """Creates filler groups above the fresh group, a window of chunks each."""
         window_log2 = min(4, self.config.max_window.bit_length() - 1)
         window = 1 << window_log2
         chunks = []
@@ -536,9 +536,14 @@ class PausedStaleSlot(StreamTest):
         while len(chunks) < count:
             if group >= self.config.groups:
                 raise TestFailure(f"{self.config.groups} groups cannot hold {count} chunks")
-            await self.create(group, children=2, window_log2=window_log2, quota=window)
+            await self.create(group, children=children, window_log2=window_log2, quota=window)
             chunks += [(group, seq) for seq in range(min(window, count - len(chunks)))]
             group += 1
+        return chunks
+
+    async def fill(self, rng, length, count):
+        """Open chunks of filler groups, one contribution each, on both streams."""
+        chunks = await self.filler_chunks(count, children=2)
         for index, (group, seq) in enumerate(chunks):
             self.send(group, seq, 0, make_payload(rng, arith.DT_BF16, length),
                       stream=index % 2)
@@ -651,16 +656,7 @@ class GenerationWrapPause(PausedStaleSlot):
 
     async def hold_slots(self, rng, count):
         """Chunks of one-child groups, each completed at once and left in HOLD."""
-        window_log2 = min(4, self.config.max_window.bit_length() - 1)
-        window = 1 << window_log2
-        chunks = []
-        group = self.fresh + 1
-        while len(chunks) < count:
-            if group >= self.config.groups:
-                raise TestFailure(f"{self.config.groups} groups cannot hold {count} chunks")
-            await self.create(group, children=1, window_log2=window_log2, quota=window)
-            chunks += [(group, seq) for seq in range(min(window, count - len(chunks)))]
-            group += 1
+        chunks = await self.filler_chunks(count, children=1)
         for group, seq in chunks:
             self.send(group, seq, 0, ints(rng, 8), dtype=arith.DT_INT32, stream=1)
         await self.both_idle(limit=40 * count + 5000)
