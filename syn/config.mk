@@ -56,7 +56,15 @@ SBR_MACROS = fakeram7_2048x39 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(SBR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(SBR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The result builder's macros take 3 um halos. With 2 um halos the macro
+# placer left a strip of rows 1.1 um high between two halos of its
+# register-file macros, across which the power grid could not be repaired
+# (PDN-0179), at the smallest build.
+ifeq ($(DESIGN_NAME),sbr_result_builder)
+  export MACRO_PLACE_HALO = 3 3
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
 
 # The automatic placer packs the aggregation buffer's macros into arrays whose
 # only gaps are the halos, which hold no rows, so buffers on the nets that cross
