@@ -139,6 +139,10 @@ class Group:
     cfg: regs.GroupConfig = None
     pending_cfg: regs.GroupConfig = None
     quota: int = 0
+    # child_order bit of the active configuration, kept once the group is FREE
+    child_order: int = 0
+    # created since reset, so that its GRP_STATUS is worth reading at quiesce
+    created: bool = False
     used: int = 0
     map: list = None
     running: object = None
@@ -321,7 +325,7 @@ class Engine:
 
     def group_status(self, number):
         group = self.groups[number]
-        order = group.cfg is not None and group.cfg.child_order
+        order = group.cfg.child_order if group.cfg is not None else group.child_order
         return (group.used & 0x7FF) | (GROUP_STATE_CODES[group.state] << 12) | \
             (regs.GRP_STATUS_CHILD_ORDER if order else 0) | ((group.quota & 0x7FF) << 16)
 
@@ -1550,6 +1554,7 @@ class Engine:
                 group.cfg = cfg
                 group.pending_cfg = None
                 group.quota = cfg.quota
+                group.created = True
                 group.used = 0
                 group.map = self._empty_map()
                 group.newest = {}
@@ -1636,6 +1641,7 @@ class Engine:
             group.state = G_ACTIVE
         else:
             group.state = G_FREE
+            group.child_order = group.cfg.child_order
             group.cfg = None
         group.pending_cfg = None
         group.map = self._empty_map()

@@ -103,6 +103,19 @@ def test_child_order_bit_in_cmd1_and_group_status():
     assert not bench.engine.group_status(7) & regs.GRP_STATUS_CHILD_ORDER
 
 
+@pytest.mark.parametrize("opcode", [regs.CMD_RETIRE, regs.CMD_ABORT])
+def test_free_group_keeps_its_child_order_bit_and_quota(opcode):
+    bench = order_bench(group=7, quota=9)
+    bench.create(8, children=4, quota=5)
+    for group in (7, 8):
+        assert bench.settle(bench.command(opcode, group)) == regs.ST_OK
+        bench.step(200)
+    ordered, plain = bench.engine.group_status(7), bench.engine.group_status(8)
+    assert ordered == regs.GRP_STATUS_CHILD_ORDER | 9 << 16
+    assert plain == 5 << 16
+    assert bench.engine.groups[7].created and not bench.engine.groups[9].created
+
+
 # ----------------------------------------------------------------------------
 # Fold order
 # ----------------------------------------------------------------------------

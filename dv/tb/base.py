@@ -316,7 +316,7 @@ class SbrTest(uvm_test):
         free = await self.csr.read32(regs.FREE_SLOTS) & 0x7FF
         used_total = 0
         for group in model.groups:
-            if group.state == "FREE" and group.used == 0:
+            if group.state == "FREE" and group.used == 0 and not group.created:
                 continue
             await self.csr.write32(regs.COUNTER_GROUP, group.number)
             status = await self.csr.read32(regs.GRP_STATUS)

@@ -673,7 +673,6 @@ review or a feature not built, with its reason.
 | Reference model gaps | The model treats some outcomes that the specification leaves free as fixed (an abort walk racing expiries). A header that arrives up to 256 cycles after a packet whose accumulation read an uncorrectable word, or up to 96 cycles after a packet whose framing was cut, is allowed either order against that packet's poison or framing abort, so its outcome is accepted from two rather than predicted, and the uncorrectable words it reads from a range. Copy and notification drops that fall close to a notification leaving or a pending expiry are accepted as possible events rather than predicted. When the deadline windows of several expiries overlap, the model accepts whichever of their notifications a full notification queue keeps rather than predicting them. The exact count of uncorrectable words when the op four cycles behind a poisoned op completes the chunk is checked by `test_schedule` PoisonForwardedToLast itself, not by the model. |
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
-| Model status of a FREE group | The specification keeps the last quota and child_order bit of a FREE group in `GRP_STATUS`, as the RTL does, but the reference model reads child_order 0 for a FREE group. No test reads the status of a retired or aborted ordered group, so no check compares the two. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Layouts of the current RTL | Four units that the RTL repairs change were laid out on revision 6eab217 at 128 slots and 128 groups, one stream (`sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress`). `sbr_slot_alloc` and `sbr_result_builder`, which the repairs also change, were not laid out on it for lack of time. Neither were the other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`), so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
 | Full-size synthesis of the repairs | `make synth` (one stream) was started on revision 6eab217 and stopped in technology mapping after about three hours at the end of the working session, on a machine that also ran CI, the gate-level run and four layouts. The last full-size figure is that of revision ca10025 (RTL of b72049e), 777.9 ps of worst setup slack, which predates the second stream and these repairs. |
