@@ -640,6 +640,18 @@ class RawEgress(uvm_subscriber):
             self.packets.append(item[2])
 
 
+class RawEgressCapture:
+    """Test mix-in: `self.raw` holds every packet seen on m_axis."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.raw = RawEgress("raw", self)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.env.egress.ap.connect(self.raw.analysis_export)
+
+
 class ArrivalOrder:
     """Monitor items in the order the model takes them.
 

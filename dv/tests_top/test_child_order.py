@@ -11,7 +11,7 @@ import pyuvm
 
 from sbr_model import arith, regs
 from tb.base import ROOT, SEED, SbrTest
-from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
+from tb.bench import RawEgressCapture, TestFailure, cycle_now, inject_word
 from tb.traffic import FP8_NUMPY, Crowd, Job, Parent, int_sum, make_payload
 
 FP32 = arith.DT_FP32
@@ -638,16 +638,8 @@ class ParkedRowErrors(OrderTest):
 # ----------------------------------------------------------------------------
 
 @pyuvm.test()
-class ParkCutShort(OrderTest):
+class ParkCutShort(RawEgressCapture, OrderTest):
     """A parked opening contribution with tlast early or late aborts its chunk for FRAMING."""
-
-    def build_phase(self):
-        super().build_phase()
-        self.raw = RawEgress("raw", self)
-
-    def connect_phase(self):
-        super().connect_phase()
-        self.env.egress.ap.connect(self.raw.analysis_export)
 
     def notices(self, group, mcast):
         """Status, destination and child of every notification of the group on m_axis."""

@@ -12,7 +12,7 @@ from cocotb.triggers import RisingEdge
 from sbr_model import arith, regs
 from sbr_model.packet import Header
 from tb.base import ROOT, SbrTest
-from tb.bench import RawEgress, TestFailure, cycle_now, inject_word
+from tb.bench import RawEgressCapture, TestFailure, cycle_now, inject_word
 from tb.traffic import ChunkLatency, Job, int_sum, ints, order_matters, ordered_sum, \
     spread_payload
 
@@ -45,16 +45,8 @@ def kind_of(packet):
     return "resend" if h.retransmit else "up"
 
 
-class ReviewTest(SbrTest):
+class ReviewTest(RawEgressCapture, SbrTest):
     timeout_cycles = 40_000
-
-    def build_phase(self):
-        super().build_phase()
-        self.raw = RawEgress("raw", self)
-
-    def connect_phase(self):
-        super().connect_phase()
-        self.env.egress.ap.connect(self.raw.analysis_export)
 
     # --------------------------------------------------------------- streams
 

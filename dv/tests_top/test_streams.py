@@ -14,7 +14,7 @@ import test_traffic
 from sbr_model import arith, regs
 from sbr_model.packet import max_payload
 from tb.base import SbrTest
-from tb.bench import RawEgress, TestFailure, cycle_now
+from tb.bench import RawEgressCapture, TestFailure, cycle_now
 from tb.traffic import Job, int_sum, ints, make_payload, ordered_sum, spread_payload
 from test_fp8 import reference
 from test_traffic import ACCEPT_TARGET, LATENCY_TARGET
@@ -419,7 +419,7 @@ class HeldEgress(StreamTest):
 
 
 @pyuvm.test()
-class PausedStaleSlot(StreamTest):
+class PausedStaleSlot(RawEgressCapture, StreamTest):
     """DR-30: a paused packet of an aborted group holds nothing on the other stream.
 
     Every slot but one holds an open chunk of a filler group. A packet of group A
@@ -518,14 +518,6 @@ class PausedStaleSlot(StreamTest):
             problems.append("the copy of group B's result differs from the result")
         if problems:
             raise TestFailure("; ".join(problems))
-
-    def build_phase(self):
-        super().build_phase()
-        self.raw = RawEgress("raw", self)
-
-    def connect_phase(self):
-        super().connect_phase()
-        self.env.egress.ap.connect(self.raw.analysis_export)
 
     async def filler_chunks(self, count, children):
         """Creates filler groups above the fresh group, a window of chunks each."""
