@@ -56,15 +56,7 @@ SBR_MACROS = fakeram7_2048x39 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(SBR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(SBR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-# The result builder's macros take 3 um halos. With 2 um halos the macro
-# placer left a strip of rows 1.1 um high between two halos of its
-# register-file macros, across which the power grid could not be repaired
-# (PDN-0179), at the smallest build.
-ifeq ($(DESIGN_NAME),sbr_result_builder)
-  export MACRO_PLACE_HALO = 3 3
-else
-  export MACRO_PLACE_HALO = 2 2
-endif
+export MACRO_PLACE_HALO = 2 2
 
 # The automatic placer packs the aggregation buffer's macros into arrays whose
 # only gaps are the halos, which hold no rows, so buffers on the nets that cross
@@ -111,6 +103,13 @@ endif
 # them. They are placed in one block at the centre.
 ifeq ($(DESIGN_NAME),sbr_ingress)
   export MACRO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/macros_ingress.tcl
+endif
+
+# The macro placer left narrow strips of rows between the result builder's
+# macros, which the power grid could not reach. They are placed in stacks
+# with full channels between them.
+ifeq ($(DESIGN_NAME),sbr_result_builder)
+  export MACRO_PLACEMENT_TCL ?= $(SBR_ROOT)/syn/macros_result_builder.tcl
 endif
 
 # ============================================================================
