@@ -619,35 +619,41 @@ on it. The repairs are listed below.
 The allocator proof and the stage A unit test also check that a slot's
 generation changes exactly in the cycles whose generation writes name it.
 
-The `.ci/run` of revision deb8c63, whose RTL is that of 6eab217, passed
-`make coverage` on a clean clone with an empty HOME on eight cores shared
-with synthesis and layout: 109 top-level and 172 unit and model pytest cases,
-line coverage of `rtl/` at 99.28% (833 of 839), branch coverage at 98.59%
-(1,326 of 1,345) and 138 of 138 cover points. `make formal` passed every
-proof, cover and property simulation, and of the 42 mutant rows 39 are killed,
-M07 and M23 are proved equivalent and M08 is waived. The whole run took 62
-minutes (3,689 s): lint and elab 75 s, `make coverage` 2,026 s, and `make
-formal` beside `make mutants` 1,588 s.
+The `.ci/run` of revision d84c8f4, whose RTL is that of 6eab217, passed on a
+clean clone with an empty HOME on eight cores shared with synthesis and
+layout: 109 top-level and 174 unit and model pytest cases, line coverage of
+`rtl/` at 99.28% (833 of 839), branch coverage at 98.59% (1,326 of 1,345)
+and 138 of 138 cover points. `make formal` passed every proof, cover and
+property simulation, and of the 42 mutant rows 39 are killed, M07 and M23
+are proved equivalent and M08 is waived. The whole run took 69 minutes
+(4,166 s): lint and elab 101 s, `make coverage` 2,661 s, and `make formal`
+beside `make mutants` 1,402 s. The commits after it change the synthesis
+notes, the layout set-up of the result builder and this README.
 
 `make gate` passed on revision 6eab217 (543,907 cells, `reset_from_x` and
-`GateMainPath`). `make synth` at full size was started on revision 6eab217
-and was still in technology mapping after about three hours, when the
-working session ended, so the repairs have no full-size timing figure (known
-issues). The units that the repairs change were laid
-out on revision 6eab217 as listed below (`syn/README.rst` section 10).
+`GateMainPath`). `make synth` at full size and one stream ran on revision
+3616078, whose RTL is that of 6eab217: the worst setup slack at the slow
+corner is 833.2 ps, from the group table's `g2a_valid` to its `g2a` register
+(1,177,921 cells and 855 macros). The two-stream run has no figure yet (known issues). The units that the
+repairs change were laid out as listed below (`syn/README.rst` section 10).
 `sbr_agg_buffer` and `sbr_lane` changed only in assertions and elaborate to
 the same RTLIL as before the repairs.
 
-| Unit | Build | Cells | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
-|---|---|---|---|---|---|---|---|
-| `sbr_tracker` | 128 slots, 128 groups | 24,801 | 4 | 725.1 | 81.8 | 1,252.5 | 21.5 |
-| `sbr_accum_ctrl` | 128 slots, 128 groups | 19,993 | 3 | 229.0 | 62.9 | 665.3 | 11.0 |
-| `sbr_counters` | 128 slots, 128 groups | 17,753 | 3 | 1,146.6 | 59.1 | 1,529.7 | 11.8 |
-| `sbr_ingress` | 128 slots, 128 groups | 22,439 | 23 | 557.8 | 56.6 | 923.6 | 8.9 |
+| Unit | Build | Revision | Cells | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) |
+|---|---|---|---|---|---|---|---|---|
+| `sbr_tracker` | 128 slots, 128 groups | 6eab217 | 24,801 | 4 | 725.1 | 81.8 | 1,252.5 | 21.5 |
+| `sbr_accum_ctrl` | 128 slots, 128 groups | 6eab217 | 19,993 | 3 | 229.0 | 62.9 | 665.3 | 11.0 |
+| `sbr_counters` | 128 slots, 128 groups | 6eab217 | 17,753 | 3 | 1,146.6 | 59.1 | 1,529.7 | 11.8 |
+| `sbr_ingress` | 128 slots, 128 groups | 6eab217 | 22,439 | 23 | 557.8 | 56.6 | 923.6 | 8.9 |
+| `sbr_slot_alloc` | smallest | 3616078 | 32,831 | 4 | 111.3 | 58.3 | 602.1 | 20.2 |
+| `sbr_result_builder` | smallest | ac501e5 | 37,619 | 38 | 43.2 | 80.2 | 550.0 | 19.7 |
 
-Each has no router violation and no unrouted net. `sbr_slot_alloc` and
-`sbr_result_builder`, which the repairs also change, were not laid out on
-revision 6eab217 (known issues).
+Revisions 3616078 and ac501e5 have the RTL of 6eab217. Each layout has no
+router violation and no unrouted net and passed every check of
+`syn/pnr_report.sh`. The result builder's macros are now placed by
+`syn/macros_result_builder.tcl`, because the flow's macro placer left strips
+of rows between them that the power grid could not reach (`syn/README.rst`
+section 5.3).
 
 ## Known issues
 
@@ -674,8 +680,8 @@ review or a feature not built, with its reason.
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Layouts of the current RTL | Four units that the RTL repairs change were laid out on revision 6eab217 at 128 slots and 128 groups, one stream (`sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress`). `sbr_slot_alloc` and `sbr_result_builder`, which the repairs also change, were not laid out on it for lack of time. Neither were the other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`), so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
-| Full-size synthesis of the repairs | `make synth` (one stream) was started on revision 6eab217 and stopped in technology mapping after about three hours at the end of the working session, on a machine that also ran CI, the gate-level run and four layouts. The last full-size figure is that of revision ca10025 (RTL of b72049e), 777.9 ps of worst setup slack, which predates the second stream and these repairs. |
+| Layouts of the current RTL | The six units that the RTL repairs change were laid out on the RTL of revision 6eab217, one stream: `sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress` at 128 slots and 128 groups, `sbr_slot_alloc` and `sbr_result_builder` at the smallest build. The result builder keeps 43.2 ps of WC setup slack, on a path from the `stream_busy` input to the `beat_data` output inside the port budgets, where its layout of c65b1a6 kept 344.8 ps. The other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`) were not laid out on the current RTL, so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
+| Full-size synthesis of the repairs | `make synth` at one stream ran on revision 3616078 (RTL of 6eab217) with 833.2 ps of worst setup slack. The two-stream half of `make synth` (`SYNTH_BUILD=dual`) was started on revision 689a45d (RTL of 6eab217) and has no figure yet; the full-size two-stream engine has never been synthesized whole, only its buffer alone (`syn/README.rst` section 9). |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
