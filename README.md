@@ -680,7 +680,7 @@ review or a feature not built, with its reason.
 | Large flop arrays | The generation array is 8,192 bits of flops, the group-state flops 3,072 bits and the result builder's held-result and parent's-result flags 2 x SLOTS bits. |
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
-| Layouts of the current RTL | The six units that the RTL repairs change were laid out on the RTL of revision 6eab217, one stream: `sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress` at 128 slots and 128 groups, `sbr_slot_alloc` and `sbr_result_builder` at the smallest build. The result builder keeps 43.2 ps of WC setup slack, on a path from the `stream_busy` input to the `beat_data` output inside the port budgets, where its layout of c65b1a6 kept 344.8 ps. The other units that child order, one op per cycle and the second stream changed (`sbr_op_issue`, `sbr_group_table`, `sbr_reliability`, `sbr_cmd_engine`, `sbr_regs`, `sbr_lane`, `sbr_agg_buffer` and `sbr_arrival_order`) were not laid out on the current RTL, so their rows in the layout tables are of older revisions. No unit has been laid out at two streams. |
+| Layouts of the current RTL | The six units that the RTL repairs change were laid out on the RTL of revision 6eab217, one stream: `sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress` at 128 slots and 128 groups, `sbr_slot_alloc` and `sbr_result_builder` at the smallest build. The result builder keeps 43.2 ps of WC setup slack, on a path from the `stream_busy` input to the `beat_data` output inside the port budgets, where its layout of c65b1a6 kept 344.8 ps. Of the other units that child order, one op per cycle and the second stream changed, `sbr_lane`, `sbr_regs`, `sbr_op_issue` and `sbr_group_table` were laid out on revision 6d90778 (RTL of 6eab217, `syn/README.rst` section 10.5). `sbr_agg_buffer`, `sbr_cmd_engine` and `sbr_reliability` were not laid out on the current RTL for lack of time and memory beside the two-stream synthesis, so their rows in the layout tables are of older revisions, and `sbr_arrival_order` is not in `PNR_UNITS`. No unit has been laid out at two streams. |
 | Full-size synthesis of the repairs | `make synth` at one stream ran on revision 3616078 (RTL of 6eab217) with 833.2 ps of worst setup slack. The two-stream half of `make synth` (`SYNTH_BUILD=dual`) was started on revision 689a45d (RTL of 6eab217) and has no figure yet; the full-size two-stream engine has never been synthesized whole, only its buffer alone (`syn/README.rst` section 9). |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
