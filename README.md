@@ -634,7 +634,7 @@ notes, the layout set-up of the result builder and this README.
 `GateMainPath`). `make synth` at full size and one stream ran on revision
 3616078, whose RTL is that of 6eab217: the worst setup slack at the slow
 corner is 833.2 ps, from the group table's `g2a_valid` to its `g2a` register
-(1,177,921 cells and 855 macros). The two-stream run has no figure yet (known issues). The units that the
+(1,177,921 cells and 855 macros). At two streams (`SYNTH_BUILD=dual`, revision 689a45d, same RTL) it is 681.5 ps on the same path (2,271,606 cells and 946 macros). The units that the
 repairs change were laid out as listed below (`syn/README.rst` section 10).
 `sbr_agg_buffer` and `sbr_lane` changed only in assertions and elaborate to
 the same RTLIL as before the repairs.
@@ -663,7 +663,7 @@ review or a feature not built, with its reason.
 | Item | Reason |
 |---|---|
 | Two-stream unit stages | Synthesized alone at two streams (revision e24c844, 128 slots and 128 groups), `sbr_accum_ctrl` has a 1,542.6 ps stage from the registered lane error flags of a double row through their count to the ECC record FIFO, and `sbr_result_builder` a 1,690.7 ps stage from the check-stage row tag through the count of 128 lane flags to the ECC FIFO count. Both must be split so that the count of the two rows is registered before the FIFO. One attempt was made at these figures. On revision 6eab217 `sbr_accum_ctrl` synthesized the same way has 1,535.2 ps on the same path, and its new generation watch is not among its worst paths. |
-| Second stream not closed | At two streams `make synth` at full size, the layouts, the formal harnesses, mutant rows on the new lines, cover points of the two-stream cases and the gate-level run have not been run. The per-stream payload RAM at 1,024 bits takes about 45 `fakeregfile_32x46` macros per stream, not yet synthesized at full size, and `sbr_arrival_order` is not in `PNR_UNITS`. |
+| Second stream not closed | At two streams the layouts, the formal harnesses, mutant rows on the new lines, cover points of the two-stream cases and the gate-level run have not been run. The per-stream payload RAM at 1,024 bits takes about 45 `fakeregfile_32x46` macros per stream (synthesized at full size in `make synth`, `syn/README.rst` section 10.1, not laid out), and `sbr_arrival_order` is not in `PNR_UNITS`. |
 | Reverse order latency at two streams | `test_streams` ReverseOrderRate at `dual` passes its rate, but its worst chunk latency reads 10,227 cycles (mean 8,707), which the case does not judge. Its cause was not traced. |
 | Held egress check | `test_streams` HeldEgress counts every cycle a packet is presented on the held stream. The binding uses the registered `tready`, so a packet bound in the cycle the sink is paused stays presented for the whole hold and fails the case. It passes with the current seeds. The specification states no bound for this. |
 | Aggregation buffer layout | Two layouts of the release RTL (`syn/pnr.sh sbr_agg_buffer`, smallest build), with the minimum input delays taken from the unit's own clock tree (`syn/README.rst` section 3). The first, revision 712bcb9, stopped in clock tree synthesis: the flow's separate macro tree reached the macros up to 180 ps after the flops that drive their write pins, and hold repair stopped at -145.6 ps (TNS -54.0 ns) when its 19,976 buffers reached the flow's buffer limit (RSZ-0060). The second, revision e1dce0e, with one clock tree over macros and flops, routed with no router violation and no unrouted net and met setup at both corners and hold at WC (507.1 ps WC setup, 54.9 ps WC hold, 810.2 ps BC setup), but has -30.0 ps of hold slack at BC, which is the best figure. Sixteen endpoints miss at BC (TNS -66.7 ps): the reset removal of one read-flag flop (`rmw_rd_ded`) at -30.0 ps, and 15 write-data flops fed from the ports at -7.0 ps or less. Hold was repaired to a 20 ps margin with the delay measured after clock tree synthesis (-64.0 ps), and on the routed tree the delay is -76.0 ps and the latencies moved by up to 142 ps, so the repair margin did not cover the shift. A third layout, revision 4cf8c25, measured the delay again on the globally routed design just before the repair of that step (`syn/port_hold_grt.tcl`) and repaired hold to a 50 ps margin. After clock tree synthesis (delay -64.0 ps), 7,659 endpoints were below that margin (worst -130.7 ps), and the repair stopped with -67.4 ps at BC on macro write-data pins of one column after 18,187 buffers, short of its margin (RSZ-0064); the reset removal endpoints were at 52.3 ps. After global routing the delay was -72.9 ps (reference flop at 406.2 ps and earliest sink at 357.1 ps at BC), 2,314 endpoints were below the margin (worst -54.6 ps), and the repair brought every endpoint to 50.0 ps with 534 buffers in 113 minutes. The flow's hold repair acts on removal checks: a four-flop block laid out the same way took hold buffers on its reset port path up to the margin. The layout was stopped before detailed routing, because it could not finish within the time set for this release, so it has no sign-off figures, and -30.0 ps at BC (e1dce0e) stays the best figure. |
@@ -681,7 +681,6 @@ review or a feature not built, with its reason.
 | CI time on two cores | `.ci/run` now runs long cases as simulations of their own, and formal beside the mutants. On a shared machine its six-core run took 39 minutes, and the two-core run measured 129 s for lint and elab, 3,109 s for `make coverage` and 826 s for the mutant baseline before it was stopped, which puts the whole two-core run near 110 minutes, close to the 120-minute CI limit. On an idle machine the two-core run was estimated at about 80 minutes from per-step CPU times, but that was not measured. The mutant rows, each building its own small top level, and the seven coverage builds are the largest remaining costs. |
 | Models outside CI | `make model` runs outside CI, and the Murphi models do not hold the newest chunk per window position. |
 | Layouts of the current RTL | The six units that the RTL repairs change were laid out on the RTL of revision 6eab217, one stream: `sbr_tracker`, `sbr_accum_ctrl`, `sbr_counters` and `sbr_ingress` at 128 slots and 128 groups, `sbr_slot_alloc` and `sbr_result_builder` at the smallest build. The result builder keeps 43.2 ps of WC setup slack, on a path from the `stream_busy` input to the `beat_data` output inside the port budgets, where its layout of c65b1a6 kept 344.8 ps. Of the other units that child order, one op per cycle and the second stream changed, `sbr_lane`, `sbr_regs`, `sbr_op_issue` and `sbr_group_table` were laid out on revision 6d90778 (RTL of 6eab217, `syn/README.rst` section 10.5). `sbr_agg_buffer`, `sbr_cmd_engine` and `sbr_reliability` were not laid out on the current RTL for lack of time and memory beside the two-stream synthesis, so their rows in the layout tables are of older revisions, and `sbr_arrival_order` is not in `PNR_UNITS`. No unit has been laid out at two streams. |
-| Full-size synthesis of the repairs | `make synth` at one stream ran on revision 3616078 (RTL of 6eab217) with 833.2 ps of worst setup slack. The two-stream half of `make synth` (`SYNTH_BUILD=dual`) was started on revision 689a45d (RTL of 6eab217) and has no figure yet; the full-size two-stream engine has never been synthesized whole, only its buffer alone (`syn/README.rst` section 9). |
 | Child-order ownership proof | The stage A ownership proof closes by induction in normal mode only, also with an op in every cycle. With child-order ops the induction step did not close. At one op every two cycles bitwuzla gave no answer at depth 3 in 900 s, and after six pipeline invariants from depth-1 counterexamples yices, bitwuzla, boolector and abc pdr ran into the 900 s limit. At one op per cycle twelve more invariants were added from depth-1 yices counterexamples, after which yices at depth 1, bitwuzla at depth 2 and abc pdr each ran into the 900 s limit with no answer. So the child-order ownership properties are checked by bounded model check to 39 cycles from reset, which covers the first four ops after the initialization sweep and no replay, parking release or drain (`formal/README.rst`). The deeper child-order sequences are reached by the cover task, the property simulation and the unit and top-level tests. |
 | Files past the size limit | `sbr_top.sv` has about 750 non-blank lines outside its assertions, nearly all of them instance connections, and `sbr_pkg.sv` about 610 lines of types and constants. Both are past the count of about 600 lines, but neither holds a stage or function to split off. Every other file has at most about 550 lines of logic. |
 | DR-26 expiry at the small build | `test_review` ReplaysCutShort asserts that the expiries land while replays of the expiring chunks are still waiting only where a chunk has more replays than the replay credits. At the small build (four children, two replays per chunk) every replay ran before the expiries in each stimulus tried (a paused packet of another group, a paused child 0), so the share is only reported there. The poison and abort phases do cut replays short at both builds. |
