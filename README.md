@@ -634,8 +634,10 @@ notes, the layout set-up of the result builder and this README.
 `GateMainPath`). `make synth` at full size and one stream ran on revision
 3616078, whose RTL is that of 6eab217: the worst setup slack at the slow
 corner is 833.2 ps, from the group table's `g2a_valid` to its `g2a` register
-(1,177,921 cells and 855 macros). At two streams (`SYNTH_BUILD=dual`, revision 689a45d, same RTL) it is 681.5 ps on the same path (2,271,606 cells and 946 macros). The units that the
-repairs change were laid out as listed below (`syn/README.rst` section 10).
+(1,177,921 cells and 855 macros). At two streams (`SYNTH_BUILD=dual`,
+revision 689a45d, same RTL) it is 681.5 ps on the same path (2,271,606 cells
+and 946 macros). The units that the repairs change were laid out as listed
+below (`syn/README.rst` section 10).
 `sbr_agg_buffer` and `sbr_lane` changed only in assertions and elaborate to
 the same RTLIL as before the repairs.
 
